@@ -1,0 +1,64 @@
+# =============================================================================
+# Makefile : lint, elab, test, model and synth targets
+# =============================================================================
+
+HWD_ROOT  := $(abspath .)
+BUILD     ?= $(HWD_ROOT)/build
+JOBS      ?= $(shell nproc)
+export HWD_ROOT
+
+RTL_F     := rtl/hwd_dcoh.f
+MACRO_F   := rtl/macros.f
+TOP       := hwd_dcoh
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+.PHONY: all lint lint-verilator lint-slang elab test model synth clean
+
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall lint/verilator.vlt $(MACRO_F:%=-f %) -f $(RTL_F) --top-module $(TOP)
+
+lint-slang:
+	$(SLANG) -q --top $(TOP) -f $(MACRO_F) -f $(RTL_F)
+
+# -----------------------------------------------------------------------------
+# Structural check
+# -----------------------------------------------------------------------------
+
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+
+test:
+	bash dv/run_tests.sh $(BUILD)/test
+
+# -----------------------------------------------------------------------------
+# Protocol models, outside CI
+# -----------------------------------------------------------------------------
+
+model:
+	bash dv/model/run.sh $(BUILD)/model
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing
+# -----------------------------------------------------------------------------
+
+synth:
+	bash syn/run_synth.sh $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,967 @@
+-- =============================================================================
+-- hwd_msg.m  Device cache and home agent message model
+-- =============================================================================
+
+-- =============================================================================
+-- Sizes
+-- =============================================================================
+
+const
+  LINE_COUNT    : 2;
+  TRACKER_COUNT : 2;
+  VICTIM_COUNT  : 1;
+  WRITE_BUDGET  : 2;
+  FLUSH_LINE    : 0;
+
+-- =============================================================================
+-- Types
+-- =============================================================================
+
+type
+  Line    : 0 .. LINE_COUNT - 1;
+  Tracker : scalarset(TRACKER_COUNT);
+  Victim  : scalarset(VICTIM_COUNT);
+  Version : 0 .. WRITE_BUDGET;
+  Half    : 0 .. 1;
+
+  Mesi         : enum { MESI_I, MESI_S, MESI_E, MESI_M };
+  Directory    : enum { DIR_I, DIR_S, DIR_E };
+  TrackerState : enum { TRK_FREE, TRK_CHAINED, TRK_VB_WAIT, TRK_READY,
+                        TRK_ISSUED, TRK_COMPLETING };
+  ReqOpcode    : enum { OP_RD_CURR, OP_RD_SHARED, OP_RD_OWN, OP_RD_OWN_NO_DATA };
+  GoState      : enum { GO_NONE, GO_I, GO_S, GO_E, GO_M };
+  SnoopOpcode  : enum { SNP_DATA, SNP_INV, SNP_CUR };
+  RspOpcode    : enum { RSP_I_HIT_I, RSP_V_HIT_V, RSP_I_HIT_SE, RSP_S_HIT_SE,
+                        RSP_S_FWD_M, RSP_I_FWD_M, RSP_V_FWD_V };
+  VictimState  : enum { VB_FREE, VB_QUEUED, VB_REQ_SENT, VB_PULL_SENT,
+                        VB_DATA_SENT, VB_CMP_SENT };
+  SlotState    : enum { SLOT_FREE, SLOT_WAITING, SLOT_PARKED };
+  FlushState   : enum { FLUSH_IDLE, FLUSH_ACTIVE };
+
+  -- Message fields sit on the entry that owns the message. Every channel is
+  -- unordered except the GO to snoop order, which the snoop delivery rule keeps.
+  TrackerEntry : record
+    state         : TrackerState;
+    line          : Line;
+    opcode        : ReqOpcode;
+    member        : boolean;
+    successor     : Tracker;
+    has_successor : boolean;
+    replay_hit    : boolean;
+    go            : GoState;
+    half_seen     : array [Half] of boolean;
+    half_value    : array [Half] of Version;
+    resent        : boolean;
+    issue_version : Version;
+    older         : array [Tracker] of boolean;
+    req_in_flight : boolean;
+    go_in_flight  : GoState;
+    half_in_flight: array [Half] of boolean;
+    half_flight_value : array [Half] of Version;
+  end;
+
+  LineEntry : record
+    state : Mesi;
+    data  : Version;
+    busy  : boolean;
+    head  : Tracker;
+  end;
+
+  VictimEntry : record
+    state      : VictimState;
+    line       : Line;
+    dirty      : boolean;
+    data       : Version;
+    taken      : boolean;
+    data_full  : boolean;
+  end;
+
+  SnoopSlot : record
+    state  : SlotState;
+    opcode : SnoopOpcode;
+    line   : Line;
+    parked : Tracker;
+  end;
+
+  HostLine : record
+    dir            : Directory;
+    memory         : Version;
+    snoop_pending  : boolean;
+    snoop_in_flight: boolean;
+    snoop_opcode   : SnoopOpcode;
+    rsp_in_flight  : boolean;
+    rsp_opcode     : RspOpcode;
+    rsp_seen       : boolean;
+    data_in_flight : boolean;
+    data_value     : Version;
+    data_awaited   : boolean;
+  end;
+
+-- =============================================================================
+-- State
+-- =============================================================================
+
+var
+  trackers      : array [Tracker] of TrackerEntry;
+  lines         : array [Line] of LineEntry;
+  victims       : array [Victim] of VictimEntry;
+  slot          : SnoopSlot;
+  host          : array [Line] of HostLine;
+  latest        : array [Line] of Version;
+  writes_left   : 0 .. WRITE_BUDGET;
+  commit_busy   : boolean;
+  commit_owner  : Tracker;
+  flush         : FlushState;
+
+-- =============================================================================
+-- Helpers
+-- =============================================================================
+
+function is_write(opcode : ReqOpcode) : boolean;
+begin
+  return opcode = OP_RD_OWN | opcode = OP_RD_OWN_NO_DATA;
+end;
+
+function expects_go(t : Tracker) : boolean;
+begin
+  return trackers[t].opcode != OP_RD_CURR;
+end;
+
+function expects_halves(t : Tracker) : boolean;
+begin
+  return trackers[t].opcode != OP_RD_OWN_NO_DATA & !trackers[t].replay_hit;
+end;
+
+function halves_in(t : Tracker) : boolean;
+begin
+  return !expects_halves(t)
+         | (trackers[t].half_seen[0] & trackers[t].half_seen[1]);
+end;
+
+function host_inputs_in(t : Tracker) : boolean;
+begin
+  return (!expects_go(t) | trackers[t].go != GO_NONE) & halves_in(t);
+end;
+
+function in_chain(t : Tracker; x : Line) : boolean;
+begin
+  return trackers[t].state != TRK_FREE
+         & trackers[t].line = x
+         & trackers[t].member;
+end;
+
+function victim_holds(x : Line) : boolean;
+begin
+  return exists v : Victim do
+           victims[v].state != VB_FREE & victims[v].line = x
+         endexists;
+end;
+
+function victim_before_pull(v : Victim) : boolean;
+begin
+  return victims[v].state = VB_QUEUED
+         | victims[v].state = VB_REQ_SENT
+         | victims[v].state = VB_PULL_SENT;
+end;
+
+function go_in_flight_for(x : Line) : boolean;
+begin
+  return exists t : Tracker do
+           trackers[t].state != TRK_FREE
+           & trackers[t].line = x
+           & trackers[t].go_in_flight != GO_NONE
+         endexists;
+end;
+
+function snoops_outstanding() : 0 .. LINE_COUNT;
+var count : 0 .. LINE_COUNT;
+begin
+  count := 0;
+  for x : Line do
+    if host[x].snoop_in_flight then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
+-- The host keeps its own CPU off a line from WritePull until the pull data
+-- lands, because the pull data would overwrite the CPU write.
+function host_pull_pending(x : Line) : boolean;
+begin
+  return exists v : Victim do
+           (victims[v].state = VB_PULL_SENT | victims[v].state = VB_DATA_SENT)
+           & victims[v].line = x
+         endexists;
+end;
+
+-- A tracker that holds GO (or a write replay that hit E or M) and has not
+-- retired is the one a snoop must park on.
+function holds_go(t : Tracker) : boolean;
+begin
+  return (trackers[t].state = TRK_ISSUED | trackers[t].state = TRK_COMPLETING)
+         & trackers[t].go != GO_NONE;
+end;
+
+-- =============================================================================
+-- Entry release
+-- =============================================================================
+
+procedure free_tracker(t : Tracker);
+begin
+  for u : Tracker do
+    if trackers[u].state != TRK_FREE then
+      trackers[u].older[t] := false;
+    endif;
+  endfor;
+  undefine trackers[t];
+  trackers[t].state := TRK_FREE;
+end;
+
+procedure free_victim(v : Victim);
+begin
+  undefine victims[v];
+  victims[v].state := VB_FREE;
+end;
+
+-- Hand the line to the next tracker in its chain, or release it
+procedure pass_line(t : Tracker);
+var x : Line;
+begin
+  x := trackers[t].line;
+  if trackers[t].has_successor then
+    lines[x].head := trackers[t].successor;
+  else
+    lines[x].busy := false;
+    undefine lines[x].head;
+  endif;
+end;
+
+procedure wake_parked_snoop(t : Tracker);
+begin
+  if slot.state = SLOT_PARKED then
+    if slot.parked = t then
+      slot.state := SLOT_WAITING;
+      undefine slot.parked;
+    endif;
+  endif;
+end;
+
+procedure check_order(t : Tracker);
+begin
+  for u : Tracker do
+    if u != t & trackers[u].state != TRK_FREE then
+      assert !(trackers[t].older[u] & in_chain(u, trackers[t].line))
+        "same-line request retired ahead of an older one";
+    endif;
+  endfor;
+end;
+
+-- =============================================================================
+-- Snoop answers
+-- =============================================================================
+
+procedure send_response(x : Line; rsp : RspOpcode; with_data : boolean;
+                        value : Version);
+begin
+  assert !host[x].rsp_in_flight "second response for one snoop";
+  host[x].rsp_in_flight := true;
+  host[x].rsp_opcode := rsp;
+  if with_data then
+    host[x].data_in_flight := true;
+    host[x].data_value := value;
+  endif;
+end;
+
+procedure answer_from_line(x : Line; opcode : SnoopOpcode);
+begin
+  switch lines[x].state
+  case MESI_I:
+    send_response(x, RSP_I_HIT_I, false, 0);
+  case MESI_S, MESI_E:
+    switch opcode
+    case SNP_DATA:
+      send_response(x, RSP_S_HIT_SE, false, 0);
+      lines[x].state := MESI_S;
+    case SNP_INV:
+      send_response(x, RSP_I_HIT_SE, false, 0);
+      lines[x].state := MESI_I;
+      undefine lines[x].data;
+    case SNP_CUR:
+      send_response(x, RSP_V_HIT_V, false, 0);
+    endswitch;
+  case MESI_M:
+    switch opcode
+    case SNP_DATA:
+      send_response(x, RSP_S_FWD_M, true, lines[x].data);
+      lines[x].state := MESI_S;
+    case SNP_INV:
+      send_response(x, RSP_I_FWD_M, true, lines[x].data);
+      lines[x].state := MESI_I;
+      undefine lines[x].data;
+    case SNP_CUR:
+      send_response(x, RSP_V_FWD_V, true, lines[x].data);
+    endswitch;
+  endswitch;
+end;
+
+procedure answer_from_victim(v : Victim; opcode : SnoopOpcode);
+var x : Line;
+begin
+  x := victims[v].line;
+  if opcode = SNP_CUR then
+    if victims[v].dirty & !victims[v].taken then
+      send_response(x, RSP_V_FWD_V, true, victims[v].data);
+    else
+      send_response(x, RSP_V_HIT_V, false, 0);
+    endif;
+  elsif victims[v].taken then
+    send_response(x, RSP_I_HIT_I, false, 0);
+  elsif victims[v].dirty then
+    send_response(x, RSP_I_FWD_M, true, victims[v].data);
+    victims[v].taken := true;
+  else
+    send_response(x, RSP_I_HIT_SE, false, 0);
+    victims[v].taken := true;
+  endif;
+end;
+
+-- =============================================================================
+-- Device requests
+-- =============================================================================
+
+ruleset x : Line; opcode : ReqOpcode do
+
+  rule "device read hit"
+    (opcode = OP_RD_SHARED | opcode = OP_RD_CURR)
+    & !lines[x].busy & lines[x].state != MESI_I
+    & !(flush = FLUSH_ACTIVE & x = FLUSH_LINE)
+  ==>
+  begin
+    assert lines[x].data = latest[x] "read hit returned a stale value";
+  end;
+
+  rule "device write hit"
+    is_write(opcode)
+    & !lines[x].busy
+    & (lines[x].state = MESI_E | lines[x].state = MESI_M)
+    & writes_left > 0
+    & !(flush = FLUSH_ACTIVE & x = FLUSH_LINE)
+  ==>
+  begin
+    assert lines[x].data = latest[x] "write hit merged into a stale line";
+    writes_left := writes_left - 1;
+    latest[x] := latest[x] + 1;
+    lines[x].data := latest[x];
+    lines[x].state := MESI_M;
+  end;
+
+  ruleset t : Tracker do
+    rule "device request allocates a tracker"
+      trackers[t].state = TRK_FREE
+      & !(flush = FLUSH_ACTIVE & x = FLUSH_LINE)
+      & (!is_write(opcode) | writes_left > 0)
+      & (lines[x].busy
+         | (opcode = OP_RD_SHARED & lines[x].state = MESI_I)
+         | (opcode = OP_RD_CURR & lines[x].state = MESI_I)
+         | (is_write(opcode)
+            & (lines[x].state = MESI_I | lines[x].state = MESI_S)))
+    ==>
+    begin
+      for u : Tracker do
+        trackers[t].older[u] := u != t & trackers[u].state != TRK_FREE;
+      endfor;
+      trackers[t].line := x;
+      trackers[t].opcode := opcode;
+      trackers[t].has_successor := false;
+      trackers[t].replay_hit := false;
+      trackers[t].go := GO_NONE;
+      trackers[t].half_seen[0] := false;
+      trackers[t].half_seen[1] := false;
+      trackers[t].resent := false;
+      trackers[t].issue_version := latest[x];
+      trackers[t].req_in_flight := false;
+      trackers[t].go_in_flight := GO_NONE;
+      trackers[t].half_in_flight[0] := false;
+      trackers[t].half_in_flight[1] := false;
+      if is_write(opcode) then
+        writes_left := writes_left - 1;
+      endif;
+
+      -- A RdCurr to a line that is not busy marks nothing. One that finds the
+      -- line busy joins the chain, because the line can hold dirty data that
+      -- memory does not have yet.
+      trackers[t].member := opcode != OP_RD_CURR | lines[x].busy;
+      if opcode = OP_RD_CURR & !lines[x].busy then
+        if victim_holds(x) then
+          trackers[t].state := TRK_VB_WAIT;
+        else
+          trackers[t].state := TRK_READY;
+        endif;
+
+      elsif lines[x].busy then
+        trackers[t].state := TRK_CHAINED;
+        for u : Tracker do
+          if u != t & in_chain(u, x) then
+            if !trackers[u].has_successor then
+              trackers[u].has_successor := true;
+              trackers[u].successor := t;
+            endif;
+          endif;
+        endfor;
+
+      else
+        lines[x].busy := true;
+        lines[x].head := t;
+        if victim_holds(x) then
+          trackers[t].state := TRK_VB_WAIT;
+        else
+          trackers[t].state := TRK_READY;
+        endif;
+      endif;
+    end;
+  endruleset;
+
+endruleset;
+
+-- =============================================================================
+-- Tracker progress
+-- =============================================================================
+
+ruleset t : Tracker do
+
+  -- Chain replay
+  rule "woken tracker replays"
+    trackers[t].state = TRK_CHAINED & lines[trackers[t].line].head = t
+  ==>
+  var x : Line;
+  begin
+    x := trackers[t].line;
+    if victim_holds(x) then
+      trackers[t].state := TRK_VB_WAIT;
+
+    elsif !is_write(trackers[t].opcode) & lines[x].state != MESI_I then
+      assert lines[x].data = latest[x] "replayed read hit a stale line";
+      check_order(t);
+      pass_line(t);
+      free_tracker(t);
+
+    -- A write replay that hits E or M has no GO message to wait for, but it
+    -- must hold the line like one that has, so snoops park until it commits.
+    elsif is_write(trackers[t].opcode)
+          & (lines[x].state = MESI_E | lines[x].state = MESI_M) then
+      trackers[t].replay_hit := true;
+      if lines[x].state = MESI_E then
+        trackers[t].go := GO_E;
+      else
+        trackers[t].go := GO_M;
+      endif;
+      trackers[t].state := TRK_ISSUED;
+
+    else
+      trackers[t].state := TRK_READY;
+    endif;
+  end;
+
+  rule "D2H request sent"
+    trackers[t].state = TRK_READY
+  ==>
+  begin
+    trackers[t].req_in_flight := true;
+    trackers[t].state := TRK_ISSUED;
+  end;
+
+  -- GO receipt
+  rule "H2D GO received"
+    trackers[t].state != TRK_FREE & trackers[t].go_in_flight != GO_NONE
+  ==>
+  begin
+    assert trackers[t].state = TRK_ISSUED "GO for a tracker not issued";
+    assert trackers[t].go = GO_NONE "duplicate GO";
+    assert expects_go(t) "GO for RdCurr";
+    trackers[t].go := trackers[t].go_in_flight;
+    trackers[t].go_in_flight := GO_NONE;
+  end;
+
+  -- Data half receipt
+  ruleset h : Half do
+    rule "H2D data half received"
+      trackers[t].state != TRK_FREE & trackers[t].half_in_flight[h]
+    ==>
+    begin
+      assert trackers[t].state = TRK_ISSUED "data for a tracker not issued";
+      assert expects_halves(t) "data for a request that carries none";
+      assert !trackers[t].half_seen[h] "duplicate data half";
+      trackers[t].half_seen[h] := true;
+      trackers[t].half_value[h] := trackers[t].half_flight_value[h];
+      trackers[t].half_in_flight[h] := false;
+      undefine trackers[t].half_flight_value[h];
+    end;
+  endruleset;
+
+  -- The resend waits for GO and every half so that the single commit register
+  -- is never held by a write that still waits on the host.
+  rule "port resends write line"
+    trackers[t].state = TRK_ISSUED
+    & is_write(trackers[t].opcode)
+    & !trackers[t].resent
+    & host_inputs_in(t)
+    & !commit_busy
+  ==>
+  begin
+    trackers[t].resent := true;
+    commit_busy := true;
+    commit_owner := t;
+  end;
+
+  rule "completion op issued"
+    trackers[t].state = TRK_ISSUED
+    & host_inputs_in(t)
+    & (!is_write(trackers[t].opcode) | trackers[t].resent)
+  ==>
+  begin
+    trackers[t].state := TRK_COMPLETING;
+  end;
+
+  -- Completion and commit
+  rule "completion op retires"
+    trackers[t].state = TRK_COMPLETING
+  ==>
+  var x     : Line;
+      value : Version;
+  begin
+    x := trackers[t].line;
+    if expects_halves(t) then
+      assert trackers[t].half_value[0] = trackers[t].half_value[1]
+        "halves of one line from different versions";
+      value := trackers[t].half_value[0];
+    endif;
+
+    switch trackers[t].opcode
+    case OP_RD_CURR:
+      assert value >= trackers[t].issue_version & value <= latest[x]
+        "RdCurr returned a value outside its issue window";
+
+    case OP_RD_SHARED:
+      if trackers[t].go = GO_S then
+        assert value = latest[x] "read fill is stale";
+        lines[x].state := MESI_S;
+        lines[x].data := value;
+      else
+        lines[x].state := MESI_I;
+        undefine lines[x].data;
+      endif;
+
+    case OP_RD_OWN, OP_RD_OWN_NO_DATA:
+      if trackers[t].go = GO_E | trackers[t].go = GO_M then
+        if trackers[t].opcode = OP_RD_OWN then
+          if trackers[t].replay_hit then
+            value := lines[x].data;
+          endif;
+          assert value = latest[x] "partial write merged into a stale line";
+        endif;
+        latest[x] := latest[x] + 1;
+        lines[x].state := MESI_M;
+        lines[x].data := latest[x];
+      else
+        -- GO-I drops the line even when the write started from S
+        lines[x].state := MESI_I;
+        undefine lines[x].data;
+      endif;
+    endswitch;
+
+    if trackers[t].member then
+      check_order(t);
+      pass_line(t);
+    endif;
+    if trackers[t].resent then
+      commit_busy := false;
+      undefine commit_owner;
+    endif;
+    wake_parked_snoop(t);
+    free_tracker(t);
+  end;
+
+endruleset;
+
+-- =============================================================================
+-- Evictions and victim buffer
+-- =============================================================================
+
+ruleset x : Line do
+  rule "silent drop of a shared line"
+    lines[x].state = MESI_S & !lines[x].busy
+  ==>
+  begin
+    lines[x].state := MESI_I;
+    undefine lines[x].data;
+  end;
+
+  ruleset v : Victim do
+    rule "eviction into victim buffer"
+      (lines[x].state = MESI_E | lines[x].state = MESI_M)
+      & !lines[x].busy
+      & victims[v].state = VB_FREE
+    ==>
+    begin
+      victims[v].state := VB_QUEUED;
+      victims[v].line := x;
+      victims[v].dirty := lines[x].state = MESI_M;
+      victims[v].data := lines[x].data;
+      victims[v].taken := false;
+      lines[x].state := MESI_I;
+      undefine lines[x].data;
+    end;
+  endruleset;
+endruleset;
+
+ruleset v : Victim do
+  rule "D2H eviction request sent"
+    victims[v].state = VB_QUEUED
+  ==>
+  begin
+    victims[v].state := VB_REQ_SENT;
+  end;
+
+  rule "H2D WritePull received"
+    victims[v].state = VB_PULL_SENT
+  ==>
+  begin
+    victims[v].data_full := !victims[v].taken;
+    victims[v].state := VB_DATA_SENT;
+  end;
+
+  rule "H2D Cmp received"
+    victims[v].state = VB_CMP_SENT
+  ==>
+  var x : Line;
+  begin
+    x := victims[v].line;
+    free_victim(v);
+    for t : Tracker do
+      if trackers[t].state = TRK_VB_WAIT & trackers[t].line = x then
+        trackers[t].state := TRK_READY;
+      endif;
+    endfor;
+  end;
+endruleset;
+
+-- =============================================================================
+-- Snoop slot
+-- =============================================================================
+
+ruleset x : Line do
+  rule "H2D snoop accepted"
+    host[x].snoop_in_flight & slot.state = SLOT_FREE & !go_in_flight_for(x)
+  ==>
+  begin
+    slot.state := SLOT_WAITING;
+    slot.opcode := host[x].snoop_opcode;
+    slot.line := x;
+    host[x].snoop_in_flight := false;
+    undefine host[x].snoop_opcode;
+  end;
+endruleset;
+
+rule "snoop looked up"
+  slot.state = SLOT_WAITING
+==>
+var x : Line;
+begin
+  x := slot.line;
+  if lines[x].busy & holds_go(lines[x].head) then
+    slot.state := SLOT_PARKED;
+    slot.parked := lines[x].head;
+
+  else
+    if lines[x].state = MESI_I & victim_holds(x) then
+      for v : Victim do
+        if victims[v].state != VB_FREE & victims[v].line = x then
+          if victim_before_pull(v) then
+            answer_from_victim(v, slot.opcode);
+          else
+            send_response(x, RSP_I_HIT_I, false, 0);
+          endif;
+        endif;
+      endfor;
+    else
+      answer_from_line(x, slot.opcode);
+    endif;
+    undefine slot;
+    slot.state := SLOT_FREE;
+  endif;
+end;
+
+-- =============================================================================
+-- Host home agent
+-- =============================================================================
+
+ruleset x : Line; opcode : SnoopOpcode do
+  rule "host sends snoop"
+    !host[x].snoop_pending & snoops_outstanding() = 0 & slot.state = SLOT_FREE
+  ==>
+  begin
+    host[x].snoop_pending := true;
+    host[x].snoop_in_flight := true;
+    host[x].snoop_opcode := opcode;
+    host[x].rsp_seen := false;
+    host[x].data_awaited := false;
+  end;
+endruleset;
+
+ruleset x : Line do
+  rule "host receives snoop response"
+    host[x].rsp_in_flight
+  ==>
+  begin
+    assert host[x].snoop_pending & !host[x].rsp_seen "unexpected snoop response";
+    switch host[x].rsp_opcode
+    case RSP_I_HIT_I, RSP_I_HIT_SE:
+      host[x].dir := DIR_I;
+    case RSP_S_HIT_SE:
+      host[x].dir := DIR_S;
+    case RSP_S_FWD_M:
+      host[x].dir := DIR_S;
+      host[x].data_awaited := true;
+    case RSP_I_FWD_M:
+      host[x].dir := DIR_I;
+      host[x].data_awaited := true;
+    case RSP_V_FWD_V:
+      host[x].data_awaited := true;
+    case RSP_V_HIT_V:
+    endswitch;
+    host[x].rsp_seen := true;
+    host[x].rsp_in_flight := false;
+    undefine host[x].rsp_opcode;
+    if !host[x].data_awaited then
+      host[x].snoop_pending := false;
+      undefine host[x].rsp_seen;
+      undefine host[x].data_awaited;
+    endif;
+  end;
+
+  rule "host receives snoop data"
+    host[x].data_in_flight & host[x].snoop_pending & host[x].rsp_seen
+  ==>
+  begin
+    assert host[x].data_awaited "snoop data without a forwarding response";
+    host[x].memory := host[x].data_value;
+    host[x].data_in_flight := false;
+    undefine host[x].data_value;
+    host[x].snoop_pending := false;
+    undefine host[x].rsp_seen;
+    undefine host[x].data_awaited;
+  end;
+
+  rule "host CPU writes an unowned line"
+    host[x].dir = DIR_I
+    & !host[x].snoop_pending
+    & writes_left > 0
+    & !host_pull_pending(x)
+  ==>
+  begin
+    assert host[x].memory = latest[x] "host memory stale while unowned";
+    writes_left := writes_left - 1;
+    latest[x] := latest[x] + 1;
+    host[x].memory := latest[x];
+  end;
+endruleset;
+
+-- Read and ownership requests
+ruleset t : Tracker; go : GoState do
+  rule "host answers D2H request"
+    trackers[t].state != TRK_FREE
+    & trackers[t].req_in_flight
+    & !host[trackers[t].line].snoop_pending
+    & ((trackers[t].opcode = OP_RD_CURR & go = GO_NONE)
+       | (trackers[t].opcode = OP_RD_SHARED & (go = GO_S | go = GO_I))
+       | (trackers[t].opcode = OP_RD_OWN
+          & (go = GO_E | go = GO_M | go = GO_I))
+       | (trackers[t].opcode = OP_RD_OWN_NO_DATA & (go = GO_E | go = GO_I)))
+  ==>
+  var x : Line;
+  begin
+    x := trackers[t].line;
+    trackers[t].req_in_flight := false;
+
+    switch trackers[t].opcode
+    case OP_RD_SHARED:
+      assert host[x].dir != DIR_E "RdShared from the owner";
+    case OP_RD_OWN, OP_RD_OWN_NO_DATA:
+      assert host[x].dir != DIR_E "ownership request from the owner";
+    endswitch;
+
+    if go != GO_NONE then
+      trackers[t].go_in_flight := go;
+      switch go
+      case GO_S:
+        host[x].dir := DIR_S;
+      case GO_E, GO_M:
+        host[x].dir := DIR_E;
+      case GO_I:
+        host[x].dir := DIR_I;
+      endswitch;
+    endif;
+
+    if trackers[t].opcode != OP_RD_OWN_NO_DATA then
+      for h : Half do
+        trackers[t].half_in_flight[h] := true;
+        trackers[t].half_flight_value[h] := host[x].memory;
+      endfor;
+    endif;
+  end;
+endruleset;
+
+-- Write flow
+ruleset v : Victim do
+  rule "host sends WritePull"
+    victims[v].state = VB_REQ_SENT & !host[victims[v].line].snoop_pending
+  ==>
+  begin
+    host[victims[v].line].dir := DIR_I;
+    victims[v].state := VB_PULL_SENT;
+  end;
+
+  rule "host receives pull data and sends Cmp"
+    victims[v].state = VB_DATA_SENT
+  ==>
+  begin
+    if victims[v].data_full then
+      host[victims[v].line].memory := victims[v].data;
+    endif;
+    victims[v].state := VB_CMP_SENT;
+  end;
+endruleset;
+
+-- =============================================================================
+-- Flush by range
+-- =============================================================================
+
+rule "flush starts"
+  flush = FLUSH_IDLE
+==>
+begin
+  flush := FLUSH_ACTIVE;
+end;
+
+-- The walk evicts through the ordinary eviction rules. It is done only when
+-- no tracker installs the line and no victim entry for it is live, because a
+-- dirty line still in the victim buffer has not reached memory.
+rule "flush done"
+  flush = FLUSH_ACTIVE
+  & lines[FLUSH_LINE].state = MESI_I
+  & !lines[FLUSH_LINE].busy
+  & !(exists t : Tracker do in_chain(t, FLUSH_LINE) endexists)
+  & !victim_holds(FLUSH_LINE)
+==>
+begin
+  assert host[FLUSH_LINE].memory = latest[FLUSH_LINE]
+         | (host[FLUSH_LINE].data_in_flight
+            & host[FLUSH_LINE].data_value = latest[FLUSH_LINE])
+    "flush done with a dirty value not yet in memory";
+  assert host[FLUSH_LINE].dir != DIR_E
+         | host[FLUSH_LINE].snoop_pending
+    "flush done with the line still owned";
+  flush := FLUSH_IDLE;
+end;
+
+-- =============================================================================
+-- Initial state
+-- =============================================================================
+
+startstate "reset"
+begin
+  for t : Tracker do
+    undefine trackers[t];
+    trackers[t].state := TRK_FREE;
+  endfor;
+  for x : Line do
+    lines[x].state := MESI_I;
+    undefine lines[x].data;
+    lines[x].busy := false;
+    undefine lines[x].head;
+    undefine host[x];
+    host[x].dir := DIR_I;
+    host[x].memory := 0;
+    host[x].snoop_pending := false;
+    host[x].snoop_in_flight := false;
+    host[x].rsp_in_flight := false;
+    host[x].data_in_flight := false;
+    latest[x] := 0;
+  endfor;
+  for v : Victim do
+    undefine victims[v];
+    victims[v].state := VB_FREE;
+  endfor;
+  undefine slot;
+  slot.state := SLOT_FREE;
+  writes_left := WRITE_BUDGET;
+  commit_busy := false;
+  undefine commit_owner;
+  flush := FLUSH_IDLE;
+end;
+
+-- =============================================================================
+-- Invariants
+-- =============================================================================
+
+-- Single ownership
+invariant "device E or M only while the directory shows the device as owner"
+  forall x : Line do
+    (lines[x].state = MESI_E | lines[x].state = MESI_M)
+    -> (host[x].dir = DIR_E | host[x].snoop_pending)
+  endforall;
+
+invariant "no host CPU write while the device holds a copy"
+  forall x : Line do
+    host[x].dir = DIR_I & !host[x].snoop_pending & !host_pull_pending(x)
+    -> ((lines[x].state = MESI_I | lines[x].busy)
+        & !(exists v : Victim do
+              victim_before_pull(v) & victims[v].line = x & !victims[v].taken
+            endexists))
+  endforall;
+
+-- Data
+invariant "every readable device copy is current"
+  forall x : Line do
+    (lines[x].state != MESI_I & !lines[x].busy) -> lines[x].data = latest[x]
+  endforall;
+
+invariant "owned lines are current"
+  forall x : Line do
+    (lines[x].state = MESI_E | lines[x].state = MESI_M)
+    -> lines[x].data = latest[x]
+  endforall;
+
+invariant "clean exclusive line matches memory"
+  forall x : Line do
+    lines[x].state = MESI_E & !host[x].snoop_pending
+    -> lines[x].data = host[x].memory
+  endforall;
+
+invariant "latest value is never lost"
+  forall x : Line do
+    host[x].memory = latest[x]
+    | ((lines[x].state = MESI_E | lines[x].state = MESI_M)
+       & lines[x].data = latest[x])
+    | (host[x].data_in_flight & host[x].data_value = latest[x])
+    | (exists v : Victim do
+         victims[v].state != VB_FREE & victims[v].line = x
+         & victims[v].data = latest[x]
+         & (victim_before_pull(v) & !victims[v].taken
+            | victims[v].state = VB_DATA_SENT & victims[v].data_full)
+       endexists)
+  endforall;
+
+-- Snoop progress
+invariant "a parked snoop never waits behind another write"
+  slot.state = SLOT_PARKED & host_inputs_in(slot.parked)
+  & !trackers[slot.parked].resent & commit_busy
+  -> host_inputs_in(commit_owner);
+
+liveness "every snoop is answered"
+  slot.state = SLOT_FREE
+  & forall x : Line do !host[x].snoop_pending endforall;
+
+liveness "every tracker retires"
+  forall t : Tracker do trackers[t].state = TRK_FREE endforall;
