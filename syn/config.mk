@@ -1,0 +1,30 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for synthesis on ASAP7
+# =============================================================================
+
+export PLATFORM            = asap7
+export DESIGN_NAME        ?= hwd_dcoh
+export DESIGN_NICKNAME     = $(DESIGN_NAME)
+
+export VERILOG_FILES       = $(HWD_SYN_FILES)
+export VERILOG_INCLUDE_DIRS = $(HWD_ROOT)/rtl/common
+export SDC_FILE            = $(HWD_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export SYNTH_HIERARCHICAL  = 1
+export ADDER_MAP_FILE      =
+
+export CORNER              = WC
+export CORNERS             = WC BC
+
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                             $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                             $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY     = fake.*
+export MACRO_PLACE_HALO    = 2 2

@@ -1,0 +1,18 @@
+# =============================================================================
+# constraints.sdc : 384 MHz core clock, port delays
+# =============================================================================
+
+set clk_period 2604
+set io_delay   [expr {$clk_period * 0.3}]
+
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Reset is asynchronous and leaves through a synchronizer, so it is not timed.
+set_false_path -from [get_ports rst_ni]
+
+set data_in  [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+set_input_delay  -clock clk -max $io_delay $data_in
+set_input_delay  -clock clk -min 0         $data_in
+set_output_delay -clock clk -max $io_delay [all_outputs]
+set_output_delay -clock clk -min 0         [all_outputs]
