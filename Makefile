@@ -51,6 +51,7 @@ test:
 # -----------------------------------------------------------------------------
 
 model:
+	command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)
 	bash dv/model/run.sh $(BUILD)/model
 
 # -----------------------------------------------------------------------------

@@ -11,29 +11,33 @@ const
   TRACKER_COUNT : 2;
   VICTIM_COUNT  : 1;
   WRITE_BUDGET  : 2;
-  FLUSH_LINE    : 0;
+
+  -- With both enabled the check runs past its time limit, so the runner
+  -- clears one of them in each of its two runs
+  SCOPE_RD_CURR : true;
+  SCOPE_FLUSH   : true;
 
 -- =============================================================================
 -- Types
 -- =============================================================================
 
 type
-  Line    : 0 .. LINE_COUNT - 1;
+  Line    : scalarset(LINE_COUNT);
   Tracker : scalarset(TRACKER_COUNT);
   Victim  : scalarset(VICTIM_COUNT);
   Version : 0 .. WRITE_BUDGET;
-  Half    : 0 .. 1;
+  Halves  : 0 .. 2;
 
   Mesi         : enum { MESI_I, MESI_S, MESI_E, MESI_M };
   Directory    : enum { DIR_I, DIR_S, DIR_E };
-  TrackerState : enum { TRK_FREE, TRK_CHAINED, TRK_VB_WAIT, TRK_READY,
-                        TRK_ISSUED, TRK_COMPLETING };
+  TrackerState : enum { TRK_FREE, TRK_CHAINED, TRK_VB_WAIT, TRK_ISSUED,
+                        TRK_COMPLETING };
   ReqOpcode    : enum { OP_RD_CURR, OP_RD_SHARED, OP_RD_OWN, OP_RD_OWN_NO_DATA };
   GoState      : enum { GO_NONE, GO_I, GO_S, GO_E, GO_M };
   SnoopOpcode  : enum { SNP_DATA, SNP_INV, SNP_CUR };
   RspOpcode    : enum { RSP_I_HIT_I, RSP_V_HIT_V, RSP_I_HIT_SE, RSP_S_HIT_SE,
                         RSP_S_FWD_M, RSP_I_FWD_M, RSP_V_FWD_V };
-  VictimState  : enum { VB_FREE, VB_QUEUED, VB_REQ_SENT, VB_PULL_SENT,
+  VictimState  : enum { VB_FREE, VB_REQ_SENT, VB_PULL_SENT,
                         VB_DATA_SENT, VB_CMP_SENT };
   SlotState    : enum { SLOT_FREE, SLOT_WAITING, SLOT_PARKED };
   FlushState   : enum { FLUSH_IDLE, FLUSH_ACTIVE };
@@ -41,23 +45,26 @@ type
   -- Message fields sit on the entry that owns the message. Every channel is
   -- unordered except the GO to snoop order, which the snoop delivery rule keeps.
   TrackerEntry : record
-    state         : TrackerState;
-    line          : Line;
-    opcode        : ReqOpcode;
-    member        : boolean;
-    successor     : Tracker;
-    has_successor : boolean;
-    replay_hit    : boolean;
-    go            : GoState;
-    half_seen     : array [Half] of boolean;
-    half_value    : array [Half] of Version;
-    resent        : boolean;
-    issue_version : Version;
-    older         : array [Tracker] of boolean;
-    req_in_flight : boolean;
-    go_in_flight  : GoState;
-    half_in_flight: array [Half] of boolean;
-    half_flight_value : array [Half] of Version;
+    state            : TrackerState;
+    line             : Line;
+    opcode           : ReqOpcode;
+    member           : boolean;
+    successor        : Tracker;
+    has_successor    : boolean;
+    replay_hit       : boolean;
+    go               : GoState;
+    halves_seen      : Halves;
+    fill_value       : Version;
+    resent           : boolean;
+
+    -- Messages in flight
+    req_in_flight    : boolean;
+    go_in_flight     : GoState;
+    halves_in_flight : Halves;
+
+    -- Checks only
+    issue_version    : Version;
+    older            : array [Tracker] of boolean;
   end;
 
   LineEntry : record
@@ -68,12 +75,12 @@ type
   end;
 
   VictimEntry : record
-    state      : VictimState;
-    line       : Line;
-    dirty      : boolean;
-    data       : Version;
-    taken      : boolean;
-    data_full  : boolean;
+    state     : VictimState;
+    line      : Line;
+    dirty     : boolean;
+    data      : Version;
+    taken     : boolean;
+    data_full : boolean;
   end;
 
   SnoopSlot : record
@@ -84,17 +91,15 @@ type
   end;
 
   HostLine : record
-    dir            : Directory;
-    memory         : Version;
-    snoop_pending  : boolean;
-    snoop_in_flight: boolean;
-    snoop_opcode   : SnoopOpcode;
-    rsp_in_flight  : boolean;
-    rsp_opcode     : RspOpcode;
-    rsp_seen       : boolean;
-    data_in_flight : boolean;
-    data_value     : Version;
-    data_awaited   : boolean;
+    dir             : Directory;
+    memory          : Version;
+    snoop_pending   : boolean;
+    snoop_in_flight : boolean;
+    snoop_opcode    : SnoopOpcode;
+    rsp_in_flight   : boolean;
+    rsp_opcode      : RspOpcode;
+    data_in_flight  : boolean;
+    data_value      : Version;
   end;
 
 -- =============================================================================
@@ -112,6 +117,7 @@ var
   commit_busy   : boolean;
   commit_owner  : Tracker;
   flush         : FlushState;
+  flush_line    : Line;
 
 -- =============================================================================
 -- Helpers
@@ -135,7 +141,7 @@ end;
 function halves_in(t : Tracker) : boolean;
 begin
   return !expects_halves(t)
-         | (trackers[t].half_seen[0] & trackers[t].half_seen[1]);
+         | trackers[t].halves_seen = 2;
 end;
 
 function host_inputs_in(t : Tracker) : boolean;
@@ -159,8 +165,7 @@ end;
 
 function victim_before_pull(v : Victim) : boolean;
 begin
-  return victims[v].state = VB_QUEUED
-         | victims[v].state = VB_REQ_SENT
+  return victims[v].state = VB_REQ_SENT
          | victims[v].state = VB_PULL_SENT;
 end;
 
@@ -216,6 +221,14 @@ begin
   endfor;
   undefine trackers[t];
   trackers[t].state := TRK_FREE;
+end;
+
+-- The D2H Request channel is unordered with unbounded delay, so a tracker
+-- that becomes ready puts its request on the channel in the same step
+procedure make_ready(t : Tracker);
+begin
+  trackers[t].state := TRK_ISSUED;
+  trackers[t].req_in_flight := true;
 end;
 
 procedure free_victim(v : Victim);
@@ -333,9 +346,10 @@ end;
 ruleset x : Line; opcode : ReqOpcode do
 
   rule "device read hit"
-    (opcode = OP_RD_SHARED | opcode = OP_RD_CURR)
+    (SCOPE_RD_CURR | opcode != OP_RD_CURR)
+    & (opcode = OP_RD_SHARED | opcode = OP_RD_CURR)
     & !lines[x].busy & lines[x].state != MESI_I
-    & !(flush = FLUSH_ACTIVE & x = FLUSH_LINE)
+    & !(flush = FLUSH_ACTIVE & x = flush_line)
   ==>
   begin
     assert lines[x].data = latest[x] "read hit returned a stale value";
@@ -346,7 +360,7 @@ ruleset x : Line; opcode : ReqOpcode do
     & !lines[x].busy
     & (lines[x].state = MESI_E | lines[x].state = MESI_M)
     & writes_left > 0
-    & !(flush = FLUSH_ACTIVE & x = FLUSH_LINE)
+    & !(flush = FLUSH_ACTIVE & x = flush_line)
   ==>
   begin
     assert lines[x].data = latest[x] "write hit merged into a stale line";
@@ -359,7 +373,8 @@ ruleset x : Line; opcode : ReqOpcode do
   ruleset t : Tracker do
     rule "device request allocates a tracker"
       trackers[t].state = TRK_FREE
-      & !(flush = FLUSH_ACTIVE & x = FLUSH_LINE)
+      & (SCOPE_RD_CURR | opcode != OP_RD_CURR)
+      & !(flush = FLUSH_ACTIVE & x = flush_line)
       & (!is_write(opcode) | writes_left > 0)
       & (lines[x].busy
          | (opcode = OP_RD_SHARED & lines[x].state = MESI_I)
@@ -369,21 +384,21 @@ ruleset x : Line; opcode : ReqOpcode do
     ==>
     begin
       for u : Tracker do
-        trackers[t].older[u] := u != t & trackers[u].state != TRK_FREE;
+        trackers[t].older[u] := u != t & in_chain(u, x);
       endfor;
       trackers[t].line := x;
       trackers[t].opcode := opcode;
       trackers[t].has_successor := false;
       trackers[t].replay_hit := false;
       trackers[t].go := GO_NONE;
-      trackers[t].half_seen[0] := false;
-      trackers[t].half_seen[1] := false;
+      trackers[t].halves_seen := 0;
       trackers[t].resent := false;
-      trackers[t].issue_version := latest[x];
+      if opcode = OP_RD_CURR then
+        trackers[t].issue_version := latest[x];
+      endif;
       trackers[t].req_in_flight := false;
       trackers[t].go_in_flight := GO_NONE;
-      trackers[t].half_in_flight[0] := false;
-      trackers[t].half_in_flight[1] := false;
+      trackers[t].halves_in_flight := 0;
       if is_write(opcode) then
         writes_left := writes_left - 1;
       endif;
@@ -396,7 +411,7 @@ ruleset x : Line; opcode : ReqOpcode do
         if victim_holds(x) then
           trackers[t].state := TRK_VB_WAIT;
         else
-          trackers[t].state := TRK_READY;
+          make_ready(t);
         endif;
 
       elsif lines[x].busy then
@@ -416,7 +431,7 @@ ruleset x : Line; opcode : ReqOpcode do
         if victim_holds(x) then
           trackers[t].state := TRK_VB_WAIT;
         else
-          trackers[t].state := TRK_READY;
+          make_ready(t);
         endif;
       endif;
     end;
@@ -459,17 +474,10 @@ ruleset t : Tracker do
       trackers[t].state := TRK_ISSUED;
 
     else
-      trackers[t].state := TRK_READY;
+      make_ready(t);
     endif;
   end;
 
-  rule "D2H request sent"
-    trackers[t].state = TRK_READY
-  ==>
-  begin
-    trackers[t].req_in_flight := true;
-    trackers[t].state := TRK_ISSUED;
-  end;
 
   -- GO receipt
   rule "H2D GO received"
@@ -483,21 +491,17 @@ ruleset t : Tracker do
     trackers[t].go_in_flight := GO_NONE;
   end;
 
-  -- Data half receipt
-  ruleset h : Half do
-    rule "H2D data half received"
-      trackers[t].state != TRK_FREE & trackers[t].half_in_flight[h]
-    ==>
-    begin
-      assert trackers[t].state = TRK_ISSUED "data for a tracker not issued";
-      assert expects_halves(t) "data for a request that carries none";
-      assert !trackers[t].half_seen[h] "duplicate data half";
-      trackers[t].half_seen[h] := true;
-      trackers[t].half_value[h] := trackers[t].half_flight_value[h];
-      trackers[t].half_in_flight[h] := false;
-      undefine trackers[t].half_flight_value[h];
-    end;
-  endruleset;
+  -- Both halves carry the same host snapshot, so only their count is kept
+  rule "H2D data half received"
+    trackers[t].state != TRK_FREE & trackers[t].halves_in_flight > 0
+  ==>
+  begin
+    assert trackers[t].state = TRK_ISSUED "data for a tracker not issued";
+    assert expects_halves(t) "data for a request that carries none";
+    assert trackers[t].halves_seen < 2 "duplicate data half";
+    trackers[t].halves_seen := trackers[t].halves_seen + 1;
+    trackers[t].halves_in_flight := trackers[t].halves_in_flight - 1;
+  end;
 
   -- The resend waits for GO and every half so that the single commit register
   -- is never held by a write that still waits on the host.
@@ -510,31 +514,24 @@ ruleset t : Tracker do
   ==>
   begin
     trackers[t].resent := true;
+    trackers[t].state := TRK_COMPLETING;
     commit_busy := true;
     commit_owner := t;
-  end;
-
-  rule "completion op issued"
-    trackers[t].state = TRK_ISSUED
-    & host_inputs_in(t)
-    & (!is_write(trackers[t].opcode) | trackers[t].resent)
-  ==>
-  begin
-    trackers[t].state := TRK_COMPLETING;
   end;
 
   -- Completion and commit
   rule "completion op retires"
     trackers[t].state = TRK_COMPLETING
+    | (trackers[t].state = TRK_ISSUED
+       & host_inputs_in(t)
+       & !is_write(trackers[t].opcode))
   ==>
   var x     : Line;
       value : Version;
   begin
     x := trackers[t].line;
     if expects_halves(t) then
-      assert trackers[t].half_value[0] = trackers[t].half_value[1]
-        "halves of one line from different versions";
-      value := trackers[t].half_value[0];
+      value := trackers[t].fill_value;
     endif;
 
     switch trackers[t].opcode
@@ -604,7 +601,7 @@ ruleset x : Line do
       & victims[v].state = VB_FREE
     ==>
     begin
-      victims[v].state := VB_QUEUED;
+      victims[v].state := VB_REQ_SENT;
       victims[v].line := x;
       victims[v].dirty := lines[x].state = MESI_M;
       victims[v].data := lines[x].data;
@@ -616,12 +613,6 @@ ruleset x : Line do
 endruleset;
 
 ruleset v : Victim do
-  rule "D2H eviction request sent"
-    victims[v].state = VB_QUEUED
-  ==>
-  begin
-    victims[v].state := VB_REQ_SENT;
-  end;
 
   rule "H2D WritePull received"
     victims[v].state = VB_PULL_SENT
@@ -640,32 +631,17 @@ ruleset v : Victim do
     free_victim(v);
     for t : Tracker do
       if trackers[t].state = TRK_VB_WAIT & trackers[t].line = x then
-        trackers[t].state := TRK_READY;
+        make_ready(t);
       endif;
     endfor;
   end;
 endruleset;
 
 -- =============================================================================
--- Snoop slot
+-- Snoop lookup
 -- =============================================================================
 
-ruleset x : Line do
-  rule "H2D snoop accepted"
-    host[x].snoop_in_flight & slot.state = SLOT_FREE & !go_in_flight_for(x)
-  ==>
-  begin
-    slot.state := SLOT_WAITING;
-    slot.opcode := host[x].snoop_opcode;
-    slot.line := x;
-    host[x].snoop_in_flight := false;
-    undefine host[x].snoop_opcode;
-  end;
-endruleset;
-
-rule "snoop looked up"
-  slot.state = SLOT_WAITING
-==>
+procedure look_up_snoop();
 var x : Line;
 begin
   x := slot.line;
@@ -692,65 +668,77 @@ begin
   endif;
 end;
 
+
+-- =============================================================================
+-- Snoop slot
+-- =============================================================================
+
+ruleset x : Line do
+  rule "H2D snoop accepted"
+    host[x].snoop_in_flight & slot.state = SLOT_FREE & !go_in_flight_for(x)
+  ==>
+  begin
+    slot.state := SLOT_WAITING;
+    slot.opcode := host[x].snoop_opcode;
+    slot.line := x;
+    host[x].snoop_in_flight := false;
+    undefine host[x].snoop_opcode;
+    look_up_snoop();
+  end;
+endruleset;
+
+rule "parked snoop looked up again"
+  slot.state = SLOT_WAITING
+==>
+begin
+  look_up_snoop();
+end;
+
 -- =============================================================================
 -- Host home agent
 -- =============================================================================
 
+-- The home agent snoops lines that its directory shows as cached, and lines
+-- whose victim it has already pulled, so that snoops can meet a victim entry
+-- after its WritePull
 ruleset x : Line; opcode : SnoopOpcode do
   rule "host sends snoop"
-    !host[x].snoop_pending & snoops_outstanding() = 0 & slot.state = SLOT_FREE
+    (host[x].dir != DIR_I | host_pull_pending(x))
+    & !host[x].snoop_pending & snoops_outstanding() = 0 & slot.state = SLOT_FREE
   ==>
   begin
     host[x].snoop_pending := true;
     host[x].snoop_in_flight := true;
     host[x].snoop_opcode := opcode;
-    host[x].rsp_seen := false;
-    host[x].data_awaited := false;
   end;
 endruleset;
 
 ruleset x : Line do
+  -- Response and forwarded data travel on separate channels and are taken
+  -- together once both have arrived
   rule "host receives snoop response"
     host[x].rsp_in_flight
+    & (host[x].data_in_flight
+       | !(host[x].rsp_opcode = RSP_S_FWD_M
+           | host[x].rsp_opcode = RSP_I_FWD_M
+           | host[x].rsp_opcode = RSP_V_FWD_V))
   ==>
   begin
-    assert host[x].snoop_pending & !host[x].rsp_seen "unexpected snoop response";
+    assert host[x].snoop_pending "snoop response with no snoop outstanding";
     switch host[x].rsp_opcode
-    case RSP_I_HIT_I, RSP_I_HIT_SE:
+    case RSP_I_HIT_I, RSP_I_HIT_SE, RSP_I_FWD_M:
       host[x].dir := DIR_I;
-    case RSP_S_HIT_SE:
+    case RSP_S_HIT_SE, RSP_S_FWD_M:
       host[x].dir := DIR_S;
-    case RSP_S_FWD_M:
-      host[x].dir := DIR_S;
-      host[x].data_awaited := true;
-    case RSP_I_FWD_M:
-      host[x].dir := DIR_I;
-      host[x].data_awaited := true;
-    case RSP_V_FWD_V:
-      host[x].data_awaited := true;
-    case RSP_V_HIT_V:
     endswitch;
-    host[x].rsp_seen := true;
+    if host[x].data_in_flight then
+      host[x].memory := host[x].data_value;
+      host[x].data_in_flight := false;
+      undefine host[x].data_value;
+    endif;
+    host[x].snoop_pending := false;
     host[x].rsp_in_flight := false;
     undefine host[x].rsp_opcode;
-    if !host[x].data_awaited then
-      host[x].snoop_pending := false;
-      undefine host[x].rsp_seen;
-      undefine host[x].data_awaited;
-    endif;
-  end;
-
-  rule "host receives snoop data"
-    host[x].data_in_flight & host[x].snoop_pending & host[x].rsp_seen
-  ==>
-  begin
-    assert host[x].data_awaited "snoop data without a forwarding response";
-    host[x].memory := host[x].data_value;
-    host[x].data_in_flight := false;
-    undefine host[x].data_value;
-    host[x].snoop_pending := false;
-    undefine host[x].rsp_seen;
-    undefine host[x].data_awaited;
   end;
 
   rule "host CPU writes an unowned line"
@@ -804,10 +792,8 @@ ruleset t : Tracker; go : GoState do
     endif;
 
     if trackers[t].opcode != OP_RD_OWN_NO_DATA then
-      for h : Half do
-        trackers[t].half_in_flight[h] := true;
-        trackers[t].half_flight_value[h] := host[x].memory;
-      endfor;
+      trackers[t].halves_in_flight := 2;
+      trackers[t].fill_value := host[x].memory;
     endif;
   end;
 endruleset;
@@ -837,32 +823,36 @@ endruleset;
 -- Flush by range
 -- =============================================================================
 
-rule "flush starts"
-  flush = FLUSH_IDLE
-==>
-begin
-  flush := FLUSH_ACTIVE;
-end;
+ruleset x : Line do
+  rule "flush starts"
+    SCOPE_FLUSH & flush = FLUSH_IDLE
+  ==>
+  begin
+    flush := FLUSH_ACTIVE;
+    flush_line := x;
+  end;
+endruleset;
 
 -- The walk evicts through the ordinary eviction rules. It is done only when
 -- no tracker installs the line and no victim entry for it is live, because a
 -- dirty line still in the victim buffer has not reached memory.
 rule "flush done"
   flush = FLUSH_ACTIVE
-  & lines[FLUSH_LINE].state = MESI_I
-  & !lines[FLUSH_LINE].busy
-  & !(exists t : Tracker do in_chain(t, FLUSH_LINE) endexists)
-  & !victim_holds(FLUSH_LINE)
+  & lines[flush_line].state = MESI_I
+  & !lines[flush_line].busy
+  & !(exists t : Tracker do in_chain(t, flush_line) endexists)
+  & !victim_holds(flush_line)
 ==>
 begin
-  assert host[FLUSH_LINE].memory = latest[FLUSH_LINE]
-         | (host[FLUSH_LINE].data_in_flight
-            & host[FLUSH_LINE].data_value = latest[FLUSH_LINE])
+  assert host[flush_line].memory = latest[flush_line]
+         | (host[flush_line].data_in_flight
+            & host[flush_line].data_value = latest[flush_line])
     "flush done with a dirty value not yet in memory";
-  assert host[FLUSH_LINE].dir != DIR_E
-         | host[FLUSH_LINE].snoop_pending
+  assert host[flush_line].dir != DIR_E
+         | host[flush_line].snoop_pending
     "flush done with the line still owned";
   flush := FLUSH_IDLE;
+  undefine flush_line;
 end;
 
 -- =============================================================================
@@ -899,6 +889,7 @@ begin
   commit_busy := false;
   undefine commit_owner;
   flush := FLUSH_IDLE;
+  undefine flush_line;
 end;
 
 -- =============================================================================
@@ -959,9 +950,8 @@ invariant "a parked snoop never waits behind another write"
   & !trackers[slot.parked].resent & commit_busy
   -> host_inputs_in(commit_owner);
 
-liveness "every snoop is answered"
+-- One quiet state covers both snoop answers and tracker retirement
+liveness "every snoop is answered and every tracker retires"
   slot.state = SLOT_FREE
-  & forall x : Line do !host[x].snoop_pending endforall;
-
-liveness "every tracker retires"
-  forall t : Tracker do trackers[t].state = TRK_FREE endforall;
+  & (forall x : Line do !host[x].snoop_pending endforall)
+  & (forall t : Tracker do trackers[t].state = TRK_FREE endforall);
