@@ -4,6 +4,7 @@
 
 module hwd_bank_pipe
   import hwd_pkg::*;
+  import hwd_pipe_pkg::*;
 #(
   parameter int unsigned BankId = 0
 ) (
@@ -71,5 +72,220 @@ module hwd_bank_pipe
   output logic                           flush_result_valid_o,
   output flush_result_t                  flush_result_o
 );
+
+  `include "hwd_assert.svh"
+
+  localparam int unsigned NumWrSet = 3;
+
+  // ===========================================================================
+  // Stage A
+  // ===========================================================================
+
+  logic                      grant;
+  pipe_op_t                  a_op;
+  pipe_wdata_t               a_wdata;
+  logic                      tag_write;
+  logic                      credit_ret_valid;
+  port_t                     credit_ret_port;
+  logic     [NumWrSet-1:0]   wr_set_valid;
+  set_t     [NumWrSet-1:0]   wr_set;
+  logic                      merge_valid;
+  set_t                      merge_set;
+  logic                      tags_init_done;
+
+  logic                      t1_valid_q;
+  pipe_op_t                  t1_op_q;
+  pipe_wdata_t               t1_wdata_q;
+  logic                      t1_kill_q;
+  logic                      t2_valid_q;
+  pipe_op_t                  t2_op_q;
+  pipe_wdata_t               t2_wdata_q;
+  logic                      t2_kill_q;
+
+  // ops ahead of A that may still write the data macros of their set
+  assign wr_set_valid[0] = t1_valid_q && t1_op_q.may_write;
+  assign wr_set[0]       = addr_set(t1_op_q.addr);
+  assign wr_set_valid[1] = t2_valid_q && t2_op_q.may_write;
+  assign wr_set[1]       = addr_set(t2_op_q.addr);
+  assign wr_set_valid[2] = merge_valid;
+  assign wr_set[2]       = merge_set;
+
+  hwd_bank_arb #(
+    .BankId   (BankId),
+    .NumWrSet (NumWrSet)
+  ) u_arb (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .init_done_i        (tags_init_done),
+    .req_valid_i        (req_valid_i),
+    .req_ready_o        (req_ready_o),
+    .req_i              (req_i),
+    .snp_valid_i        (snp_valid_i),
+    .snp_ready_o        (snp_ready_o),
+    .snp_i              (snp_i),
+    .snp_backlog_i      (snp_backlog_i),
+    .trk_op_valid_i     (trk_op_valid_i),
+    .trk_op_ready_o     (trk_op_ready_o),
+    .trk_op_i           (trk_op_i),
+    .flush_valid_i      (flush_valid_i),
+    .flush_ready_o      (flush_ready_o),
+    .flush_set_i        (flush_set_i),
+    .tag_write_i        (tag_write),
+    .fill_stall_i       (fill_stall_i),
+    .wr_set_valid_i     (wr_set_valid),
+    .wr_set_i           (wr_set),
+    .credit_ret_valid_i (credit_ret_valid),
+    .credit_ret_port_i  (credit_ret_port),
+    .land_pop_i         (land_pop_i),
+    .grant_o            (grant),
+    .op_o               (a_op),
+    .wdata_o            (a_wdata)
+  );
+
+  // ===========================================================================
+  // Same-line refusal
+  // ===========================================================================
+
+  // A refused port request also refuses the younger requests of its port to
+  // the same line that are already in A or T1, so they keep their order in
+  // the port's retry list.
+  logic refuse;
+  logic t1_kill_d;
+  logic t2_kill_d;
+
+  assign t1_kill_d = refuse && (a_op.kind == OpPort) && (a_op.port == t2_op_q.port)
+                     && (a_op.addr == t2_op_q.addr);
+  assign t2_kill_d = t1_kill_q
+                     || (refuse && (t1_op_q.kind == OpPort) && (t1_op_q.port == t2_op_q.port)
+                         && (t1_op_q.addr == t2_op_q.addr));
+
+  // ===========================================================================
+  // Stage registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t1_valid_q <= 1'b0;
+      t2_valid_q <= 1'b0;
+      t1_kill_q  <= 1'b0;
+      t2_kill_q  <= 1'b0;
+    end else begin
+      t1_valid_q <= grant;
+      t2_valid_q <= t1_valid_q;
+      t1_kill_q  <= grant && t1_kill_d;
+      t2_kill_q  <= t1_valid_q && t2_kill_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant) begin
+      t1_op_q    <= a_op;
+      t1_wdata_q <= a_wdata;
+    end
+    if (t1_valid_q) begin
+      t2_op_q    <= t1_op_q;
+      t2_wdata_q <= t1_wdata_q;
+    end
+  end
+
+  assign init_done_o = tags_init_done;
+
+  // ===========================================================================
+  // Stage T1
+  // ===========================================================================
+
+  tag_fwd_t   t2_tag;
+  state_fwd_t t2_state;
+  vic_fwd_t   t2_vic;
+  t2_view_t   t2_view;
+
+  hwd_bank_tags #(
+    .BankId (BankId)
+  ) u_tags (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .init_done_o        (tags_init_done),
+    .rd_valid_i         (grant),
+    .rd_set_i           (addr_set(a_op.addr)),
+    .tag_write_o        (tag_write),
+    .t1_valid_i         (t1_valid_q),
+    .t1_addr_i          (t1_op_q.addr),
+    .t1_trk_op_i        ((t1_op_q.kind == OpComplete) || (t1_op_q.kind == OpReplay)),
+    .t1_trk_i           (t1_op_q.trk),
+    .vb_search_addr_o   (vb_search_addr_o),
+    .vb_search_i        (vb_search_i),
+    .flush_all_i        (flush_i.all),
+    .flush_base_i       (flush_i.base),
+    .flush_limit_i      (flush_i.limit),
+    .t2_tag_i           (t2_tag),
+    .t2_state_i         (t2_state),
+    .t2_vic_i           (t2_vic),
+    .t2_view_o          (t2_view),
+    .query_idx_o        (trk_query_idx_o)
+  );
+
+  // ===========================================================================
+  // Stage T2
+  // ===========================================================================
+
+  hwd_bank_decide #(
+    .BankId (BankId)
+  ) u_decide (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .t2_valid_i           (t2_valid_q),
+    .t2_op_i              (t2_op_q),
+    .t2_wdata_i           (t2_wdata_q),
+    .t2_kill_i            (t2_kill_q),
+    .view_i               (t2_view),
+    .ack_valid_o          (ack_valid_o),
+    .ack_o                (ack_o),
+    .done_valid_o         (done_valid_o),
+    .done_o               (done_o),
+    .retry_kick_o         (retry_kick_o),
+    .credit_ret_valid_o   (credit_ret_valid),
+    .credit_ret_port_o    (credit_ret_port),
+    .refuse_valid_o       (refuse),
+    .snp_result_valid_o   (snp_result_valid_o),
+    .snp_result_o         (snp_result_o),
+    .trk_free_valid_i     (trk_free_valid_i),
+    .trk_free_idx_i       (trk_free_idx_i),
+    .trk_alloc_valid_o    (trk_alloc_valid_o),
+    .trk_alloc_o          (trk_alloc_o),
+    .trk_replay_valid_o   (trk_replay_valid_o),
+    .trk_replay_o         (trk_replay_o),
+    .trk_status_i         (trk_status_i),
+    .trk_park_valid_o     (trk_park_valid_o),
+    .trk_park_idx_o       (trk_park_idx_o),
+    .retire_valid_o       (retire_valid_o),
+    .retire_idx_o         (retire_idx_o),
+    .data_op_valid_o      (data_op_valid_o),
+    .data_op_o            (data_op_o),
+    .merge_valid_o        (merge_valid),
+    .merge_set_o          (merge_set),
+    .vb_free_valid_i      (vb_free_valid_i),
+    .vb_free_idx_i        (vb_free_idx_i),
+    .vb_alloc_valid_o     (vb_alloc_valid_o),
+    .vb_alloc_o           (vb_alloc_o),
+    .vb_snoop_valid_o     (vb_snoop_valid_o),
+    .vb_snoop_o           (vb_snoop_o),
+    .vb_release_valid_i   (vb_release_valid_i),
+    .flush_active_i       (flush_i.active),
+    .flush_all_i          (flush_i.all),
+    .flush_result_valid_o (flush_result_valid_o),
+    .flush_result_o       (flush_result_o),
+    .t2_tag_o             (t2_tag),
+    .t2_state_o           (t2_state),
+    .t2_vic_o             (t2_vic)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HWD_ASSERT(a_kill_port_only, t2_valid_q && t2_kill_q |-> t2_op_q.kind == OpPort,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_no_grant_before_init, !tags_init_done |-> !grant, clk_i, rst_ni)
+  `HWD_ASSERT_KNOWN(a_t2_valid_known, t2_valid_q, clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,636 @@
+// =============================================================================
+// hwd_bank_decide.sv : stage T2 decision and data op issue
+// =============================================================================
+
+module hwd_bank_decide
+  import hwd_pkg::*;
+  import hwd_pipe_pkg::*;
+#(
+  parameter int unsigned BankId = 0
+) (
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+
+  // stage T2
+  input  logic                         t2_valid_i,
+  input  pipe_op_t                     t2_op_i,
+  input  pipe_wdata_t                  t2_wdata_i,
+  input  logic                         t2_kill_i,
+  input  t2_view_t                     view_i,
+
+  // port answers
+  output logic        [NumPorts-1:0]   ack_valid_o,
+  output bank_ack_t                    ack_o,
+  output logic        [NumPorts-1:0]   done_valid_o,
+  output bank_done_t                   done_o,
+  output logic                         retry_kick_o,
+  output logic                         credit_ret_valid_o,
+  output port_t                        credit_ret_port_o,
+  output logic                         refuse_valid_o,
+
+  // snoop result
+  output logic                         snp_result_valid_o,
+  output snp_result_t                  snp_result_o,
+
+  // tracker slice
+  input  logic                         trk_free_valid_i,
+  input  trk_idx_t                     trk_free_idx_i,
+  output logic                         trk_alloc_valid_o,
+  output trk_alloc_t                   trk_alloc_o,
+  output logic                         trk_replay_valid_o,
+  output trk_replay_t                  trk_replay_o,
+  input  trk_status_t                  trk_status_i,
+  output logic                         trk_park_valid_o,
+  output trk_idx_t                     trk_park_idx_o,
+  output logic                         retire_valid_o,
+  output trk_idx_t                     retire_idx_o,
+
+  // data array
+  output logic                         data_op_valid_o,
+  output data_op_t                     data_op_o,
+  output logic                         merge_valid_o,
+  output set_t                         merge_set_o,
+
+  // victim buffer
+  input  logic                         vb_free_valid_i,
+  input  vic_idx_t                     vb_free_idx_i,
+  output logic                         vb_alloc_valid_o,
+  output vb_alloc_t                    vb_alloc_o,
+  output logic                         vb_snoop_valid_o,
+  output vb_snoop_t                    vb_snoop_o,
+  input  logic                         vb_release_valid_i,
+
+  // flush
+  input  logic                         flush_active_i,
+  input  logic                         flush_all_i,
+  output logic                         flush_result_valid_o,
+  output flush_result_t                flush_result_o,
+
+  // array writes, forwarded to T1
+  output tag_fwd_t                     t2_tag_o,
+  output state_fwd_t                   t2_state_o,
+  output vic_fwd_t                     t2_vic_o
+);
+
+  `include "hwd_assert.svh"
+
+  // ===========================================================================
+  // Line view
+  // ===========================================================================
+
+  set_t               set;
+  logic [NumWays-1:0] way_valid;
+  logic [NumWays-1:0] way_busy;
+  logic               hit;
+  way_t               hit_way;
+  mesi_e              hit_mesi;
+  logic               hit_busy;
+  trk_idx_t           head;
+  mesi_e              own_mesi;
+  logic               flush_new;
+
+  assign set = addr_set(t2_op_i.addr);
+
+  always_comb begin
+    hit_way = '0;
+    for (int w = 0; w < NumWays; w++) begin
+      way_valid[w] = (view_i.state.ways[w].mesi != MesiI) || view_i.state.ways[w].busy;
+      way_busy[w]  = view_i.state.ways[w].busy;
+      if (view_i.hit[w]) begin
+        hit_way |= way_t'(w);
+      end
+    end
+  end
+
+  assign hit      = |view_i.hit;
+  assign hit_mesi = hit ? view_i.state.ways[hit_way].mesi : MesiI;
+  assign hit_busy = hit && view_i.state.ways[hit_way].busy;
+  assign head     = view_i.tags[hit_way].ptr;
+  assign own_mesi = view_i.state.ways[t2_op_i.way].mesi;
+
+  // ===========================================================================
+  // Victim choice
+  // ===========================================================================
+
+  logic               vic_ok;
+  way_t               vic_way;
+  mesi_e              vic_mesi;
+  logic               vic_dirty;
+  line_addr_t         vic_addr;
+  logic [WayW:0]      plru_pick;
+  logic               free_found;
+  way_t               free_way;
+
+  always_comb begin
+    free_found = 1'b0;
+    free_way   = '0;
+    for (int w = 0; w < NumWays; w++) begin
+      if (!free_found && !way_valid[w]) begin
+        free_found = 1'b1;
+        free_way   = way_t'(w);
+      end
+    end
+  end
+
+  assign plru_pick = plru_victim(view_i.state.plru, way_busy);
+  assign vic_ok    = free_found || plru_pick[WayW];
+  assign vic_way   = free_found ? free_way : plru_pick[WayW-1:0];
+  assign vic_mesi  = view_i.state.ways[vic_way].mesi;
+  assign vic_dirty = (vic_mesi == MesiE) || (vic_mesi == MesiM);
+  assign vic_addr  = {view_i.tags[vic_way].tag, set, BankW'(BankId)};
+
+  // ===========================================================================
+  // Flush candidate
+  // ===========================================================================
+
+  logic [NumWays-1:0] flush_live;
+  logic [NumWays-1:0] flush_left;
+  logic               flush_found;
+  way_t               flush_way;
+  mesi_e              flush_mesi;
+
+  always_comb begin
+    flush_found = 1'b0;
+    flush_way   = '0;
+    for (int w = 0; w < NumWays; w++) begin
+      flush_live[w] = way_valid[w] && view_i.inrange[w];
+      if (!flush_found && flush_live[w] && !way_busy[w]) begin
+        flush_found = 1'b1;
+        flush_way   = way_t'(w);
+      end
+    end
+    flush_left = flush_live;
+    if (flush_found) begin
+      flush_left[flush_way] = 1'b0;
+    end
+  end
+
+  assign flush_mesi = view_i.state.ways[flush_way].mesi;
+
+  // ===========================================================================
+  // Decision
+  // ===========================================================================
+
+  logic        in_flush;
+  logic        refuse;
+  logic        line_out;
+  logic        done;
+  logic        done_err;
+  logic        handover;
+  logic        busy_freed;
+  state_row_t  row;
+  logic        row_we;
+  data_op_t    data_op;
+  logic        data_op_valid;
+  d2h_rsp_op_e snp_rsp;
+  logic        snp_park;
+  logic        snp_data;
+  logic        snp_victim;
+
+  // The range flag was taken in T1, so every request is refused in the first
+  // cycle of a flush.
+  assign in_flush = flush_active_i && (flush_all_i || view_i.op_inrange || flush_new);
+
+  always_comb begin
+    refuse             = 1'b0;
+    line_out           = 1'b0;
+    done               = 1'b0;
+    done_err           = 1'b0;
+    handover           = 1'b0;
+    busy_freed         = 1'b0;
+    row                = view_i.state;
+    row_we             = 1'b0;
+    data_op            = '0;
+    data_op_valid      = 1'b0;
+    snp_rsp            = RspIHitI;
+    snp_park           = 1'b0;
+    snp_data           = 1'b0;
+    snp_victim         = 1'b0;
+    trk_alloc_valid_o  = 1'b0;
+    trk_alloc_o        = '0;
+    trk_replay_valid_o = 1'b0;
+    trk_replay_o       = '0;
+    trk_replay_o.idx   = t2_op_i.trk;
+    trk_park_valid_o   = 1'b0;
+    retire_valid_o     = 1'b0;
+    vb_alloc_valid_o   = 1'b0;
+    vb_alloc_o         = '0;
+    vb_snoop_valid_o   = 1'b0;
+    t2_tag_o           = '0;
+    flush_result_valid_o = 1'b0;
+    flush_result_o       = '0;
+
+    trk_alloc_o.idx     = trk_free_idx_i;
+    trk_alloc_o.addr    = t2_op_i.addr;
+    trk_alloc_o.write   = t2_op_i.write;
+    trk_alloc_o.full    = t2_op_i.full;
+    trk_alloc_o.port    = t2_op_i.port;
+    trk_alloc_o.buf_idx = t2_op_i.buf_idx;
+    trk_alloc_o.opcode  = !t2_op_i.write ? D2hRdShared
+                          : (t2_op_i.full ? D2hRdOwnNoData : D2hRdOwn);
+    trk_alloc_o.vb_idx  = view_i.vb.idx;
+
+    t2_tag_o.set     = set;
+    t2_tag_o.addr    = t2_op_i.addr;
+    t2_tag_o.ptr     = trk_free_idx_i;
+    t2_tag_o.inrange = view_i.op_inrange;
+
+    data_op.set     = set;
+    data_op.port    = t2_op_i.port;
+    data_op.buf_idx = t2_op_i.buf_idx;
+    data_op.sdb_idx = t2_op_i.sdb_idx;
+    data_op.vic_idx = vb_free_idx_i;
+
+    vb_alloc_o.addr  = vic_addr;
+    vb_alloc_o.state = vic_mesi;
+
+    if (t2_valid_i) begin
+      unique case (t2_op_i.kind)
+
+        // ---------------------------------------------------------------------
+        // Port requests
+        // ---------------------------------------------------------------------
+        OpPort: begin
+          if (t2_kill_i || in_flush) begin
+            refuse = 1'b1;
+          end else if (!t2_op_i.write && hit && !hit_busy) begin
+            // read hit
+            line_out         = 1'b1;
+            done             = 1'b1;
+            data_op_valid    = 1'b1;
+            data_op.op       = DataRead;
+            data_op.way      = hit_way;
+            data_op.dst      = DstPort;
+            row.plru         = plru_touch(row.plru, hit_way);
+            row_we           = 1'b1;
+          end else if (t2_op_i.write && hit && !hit_busy && (hit_mesi != MesiS)) begin
+            // write hit in E or M commits now
+            done             = 1'b1;
+            data_op_valid    = 1'b1;
+            data_op.op       = t2_op_i.full ? DataWrite : DataMerge;
+            data_op.way      = hit_way;
+            data_op.dst      = DstNone;
+            data_op.be       = t2_wdata_i.be;
+            data_op.data     = t2_wdata_i.data;
+            row.ways[hit_way].mesi = MesiM;
+            row.plru         = plru_touch(row.plru, hit_way);
+            row_we           = 1'b1;
+          end else if (!trk_free_valid_i) begin
+            refuse = 1'b1;
+          end else if (!t2_op_i.alloc) begin
+            // non-allocating read goes to the host and marks no line
+            trk_alloc_valid_o      = 1'b1;
+            trk_alloc_o.opcode     = D2hRdCurr;
+            trk_alloc_o.issue      = 1'b1;
+            trk_alloc_o.vb_wait    = view_i.vb.hit;
+          end else if (hit_busy) begin
+            // join the chain behind the line's current owner
+            trk_alloc_valid_o      = 1'b1;
+            trk_alloc_o.has_way    = 1'b1;
+            trk_alloc_o.way        = hit_way;
+            trk_alloc_o.chained    = 1'b1;
+            trk_alloc_o.head       = head;
+          end else if (hit) begin
+            // write to an S line asks for ownership and keeps the way
+            trk_alloc_valid_o      = 1'b1;
+            trk_alloc_o.issue      = 1'b1;
+            trk_alloc_o.has_way    = 1'b1;
+            trk_alloc_o.way        = hit_way;
+            t2_tag_o.valid         = 1'b1;
+            t2_tag_o.way           = hit_way;
+            row.ways[hit_way].busy = 1'b1;
+            row.plru               = plru_touch(row.plru, hit_way);
+            row_we                 = 1'b1;
+          end else if (!vic_ok || (vic_dirty && !vb_free_valid_i)) begin
+            refuse = 1'b1;
+          end else begin
+            // miss takes the victim way
+            trk_alloc_valid_o      = 1'b1;
+            trk_alloc_o.issue      = 1'b1;
+            trk_alloc_o.has_way    = 1'b1;
+            trk_alloc_o.way        = vic_way;
+            trk_alloc_o.vb_wait    = view_i.vb.hit;
+            t2_tag_o.valid         = 1'b1;
+            t2_tag_o.way           = vic_way;
+            row.ways[vic_way]      = '{busy: 1'b1, mesi: MesiI};
+            row.plru               = plru_touch(row.plru, vic_way);
+            row_we                 = 1'b1;
+            if (vic_dirty) begin
+              vb_alloc_valid_o = 1'b1;
+              data_op_valid    = 1'b1;
+              data_op.op       = DataRead;
+              data_op.way      = vic_way;
+              data_op.dst      = DstVictim;
+            end
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        // Snoops
+        // ---------------------------------------------------------------------
+        OpSnoop: begin
+          if (hit_busy && trk_status_i.live && trk_status_i.owned) begin
+            snp_park         = 1'b1;
+            trk_park_valid_o = 1'b1;
+          end else if (hit_mesi != MesiI) begin
+            unique case (t2_op_i.snp_op)
+              SnpData: snp_rsp = (hit_mesi == MesiM) ? RspSFwdM : RspSHitSE;
+              SnpInv:  snp_rsp = (hit_mesi == MesiM) ? RspIFwdM : RspIHitSE;
+              default: snp_rsp = (hit_mesi == MesiM) ? RspVFwdV : RspVHitV;
+            endcase
+            snp_data = (hit_mesi == MesiM);
+            if (t2_op_i.snp_op != SnpCur) begin
+              row.ways[hit_way].mesi = (t2_op_i.snp_op == SnpData) ? MesiS : MesiI;
+              row_we                 = 1'b1;
+            end
+            if (snp_data) begin
+              data_op_valid = 1'b1;
+              data_op.op    = DataRead;
+              data_op.way   = hit_way;
+              data_op.dst   = DstSnoop;
+            end
+          end else if (view_i.vb.hit) begin
+            vb_snoop_valid_o = 1'b1;
+            if (!view_i.vb.pulled && !view_i.vb.taken) begin
+              snp_data   = (view_i.vb.state == MesiM);
+              snp_victim = snp_data;
+              if (t2_op_i.snp_op == SnpCur) begin
+                snp_rsp = snp_data ? RspVFwdV : RspVHitV;
+              end else begin
+                snp_rsp = snp_data ? RspIFwdM : RspIHitSE;
+              end
+            end
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        // Completions
+        // ---------------------------------------------------------------------
+        OpComplete: begin
+          retire_valid_o = 1'b1;
+          done           = 1'b1;
+          done_err       = t2_op_i.go_err;
+          if (t2_op_i.has_way) begin
+            handover = 1'b1;
+            row_we   = 1'b1;
+            if (t2_op_i.go_err) begin
+              row.ways[t2_op_i.way].mesi = MesiI;
+            end else if (t2_op_i.write) begin
+              row.ways[t2_op_i.way].mesi = MesiM;
+              data_op_valid      = 1'b1;
+              data_op.op         = t2_op_i.full ? DataWrite : DataMerge;
+              data_op.way        = t2_op_i.way;
+              data_op.use_commit = 1'b1;
+              data_op.dst        = DstNone;
+            end else begin
+              row.ways[t2_op_i.way].mesi = MesiS;
+            end
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        // Chain replays
+        // ---------------------------------------------------------------------
+        OpReplay: begin
+          trk_replay_o.opcode = !t2_op_i.write ? D2hRdShared
+                                : (t2_op_i.full ? D2hRdOwnNoData : D2hRdOwn);
+          if (!t2_op_i.write && (own_mesi != MesiI)) begin
+            line_out         = 1'b1;
+            done             = 1'b1;
+            retire_valid_o   = 1'b1;
+            handover         = 1'b1;
+            data_op_valid    = 1'b1;
+            data_op.op       = DataRead;
+            data_op.way      = t2_op_i.way;
+            data_op.dst      = DstPort;
+            row.plru         = plru_touch(row.plru, t2_op_i.way);
+            row_we           = 1'b1;
+          end else begin
+            trk_replay_valid_o   = 1'b1;
+            trk_replay_o.outcome = (t2_op_i.write && ((own_mesi == MesiE) || (own_mesi == MesiM)))
+                                   ? ReplayOwned : ReplayIssue;
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        // Flush walk
+        // ---------------------------------------------------------------------
+        OpFlush: begin
+          flush_result_valid_o  = 1'b1;
+          flush_result_o.set    = set;
+          flush_result_o.clean  = !(|flush_left);
+          if (flush_found) begin
+            if ((flush_mesi == MesiE) || (flush_mesi == MesiM)) begin
+              if (vb_free_valid_i) begin
+                vb_alloc_valid_o = 1'b1;
+                vb_alloc_o.addr  = {view_i.tags[flush_way].tag, set, BankW'(BankId)};
+                vb_alloc_o.state = flush_mesi;
+                data_op_valid    = 1'b1;
+                data_op.op       = DataRead;
+                data_op.way      = flush_way;
+                data_op.dst      = DstVictim;
+                row.ways[flush_way].mesi = MesiI;
+                row_we           = 1'b1;
+              end else begin
+                flush_result_o.clean = 1'b0;
+              end
+            end else begin
+              row.ways[flush_way].mesi = MesiI;
+              row_we                   = 1'b1;
+            end
+          end
+        end
+
+        default: begin
+        end
+      endcase
+
+      // pass the line to the next tracker in the chain or free it
+      if (handover) begin
+        if (trk_status_i.succ_valid) begin
+          t2_tag_o.valid = 1'b1;
+          t2_tag_o.way   = t2_op_i.way;
+          t2_tag_o.ptr   = trk_status_i.succ;
+        end else begin
+          row.ways[t2_op_i.way].busy = 1'b0;
+          busy_freed                 = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // T2 outputs
+  // ===========================================================================
+
+  logic is_port;
+
+  assign is_port = t2_valid_i && (t2_op_i.kind == OpPort);
+
+  always_comb begin
+    ack_valid_o = '0;
+    if (is_port) begin
+      ack_valid_o[t2_op_i.port] = 1'b1;
+    end
+  end
+
+  assign ack_o = '{write: t2_op_i.write, refused: refuse, buf_idx: t2_op_i.buf_idx};
+
+  assign refuse_valid_o     = is_port && refuse;
+  assign credit_ret_valid_o = t2_valid_i && t2_op_i.credit && !line_out;
+  assign credit_ret_port_o  = t2_op_i.port;
+
+  assign snp_result_valid_o = t2_valid_i && (t2_op_i.kind == OpSnoop);
+  assign snp_result_o = '{
+    slot:        t2_op_i.slot,
+    park:        snp_park,
+    trk:         head,
+    rsp:         snp_rsp,
+    data:        snp_data,
+    from_victim: snp_victim,
+    vic_idx:     view_i.vb.idx
+  };
+
+  assign trk_park_idx_o = head;
+  assign retire_idx_o   = t2_op_i.trk;
+
+  assign vb_snoop_o = '{idx: view_i.vb.idx, opcode: t2_op_i.snp_op};
+
+  assign t2_state_o = '{valid: row_we, set: set, row: row};
+
+  always_comb begin
+    t2_vic_o       = '0;
+    t2_vic_o.valid = vb_alloc_valid_o;
+    t2_vic_o.set   = set;
+    t2_vic_o.way   = (t2_op_i.kind == OpFlush) ? flush_way : vic_way;
+    t2_vic_o.idx   = vb_free_idx_i;
+    t2_vic_o.state = vb_alloc_o.state;
+  end
+
+  // ===========================================================================
+  // D1 and D2 bookkeeping
+  // ===========================================================================
+
+  logic       merge_hold_q;
+  set_t       merge_set_q;
+  logic       done_d1_q;
+  logic       done_d2_q;
+  bank_done_t done_d1_data_q;
+  port_t      done_d1_port_q;
+  port_t      done_d2_port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_hold_q    <= 1'b0;
+      done_d1_q       <= 1'b0;
+      done_d2_q       <= 1'b0;
+    end else begin
+      merge_hold_q    <= data_op_valid && (data_op.op == DataMerge);
+      done_d1_q       <= done;
+      done_d2_q       <= done_d1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (data_op_valid) begin
+      merge_set_q <= data_op.set;
+    end
+    if (done) begin
+      done_d1_data_q <= '{write: t2_op_i.write, err: done_err, buf_idx: t2_op_i.buf_idx};
+      done_d1_port_q <= t2_op_i.port;
+    end
+    if (done_d1_q) begin
+      done_o         <= done_d1_data_q;
+      done_d2_port_q <= done_d1_port_q;
+    end
+  end
+
+  // the macros register the op at the T2/D1 edge
+  assign data_op_valid_o = data_op_valid;
+  assign data_op_o       = data_op;
+
+  always_comb begin
+    done_valid_o = '0;
+    if (done_d2_q) begin
+      done_valid_o[done_d2_port_q] = 1'b1;
+    end
+  end
+
+  // a merge writes its line back in D1
+  assign merge_valid_o = merge_hold_q;
+  assign merge_set_o   = merge_set_q;
+
+  // ===========================================================================
+  // Retry kick
+  // ===========================================================================
+
+  // The kick is held for two cycles so that a request refused in the cycle
+  // after a release still sees one.
+  logic kick_event;
+  logic kick_event_q;
+  logic kick_q;
+  logic flush_active_q;
+
+  assign kick_event = retire_valid_o || busy_freed || vb_release_valid_i
+                      || (flush_active_q && !flush_active_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kick_event_q   <= 1'b0;
+      kick_q         <= 1'b0;
+      flush_active_q <= 1'b0;
+    end else begin
+      kick_event_q   <= kick_event;
+      kick_q         <= kick_event || kick_event_q;
+      flush_active_q <= flush_active_i;
+    end
+  end
+
+  assign flush_new    = !flush_active_q;
+  assign retry_kick_o = kick_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HWD_ASSERT(a_alloc_has_tracker, trk_alloc_valid_o |-> trk_free_valid_i, clk_i, rst_ni)
+  `HWD_ASSERT(a_alloc_has_victim, vb_alloc_valid_o |-> vb_free_valid_i, clk_i, rst_ni)
+  `HWD_ASSERT(a_victim_not_busy,
+              t2_valid_i && t2_tag_o.valid && (t2_op_i.kind == OpPort) && !hit
+              |-> !way_busy[vic_way], clk_i, rst_ni)
+  `HWD_ASSERT(a_flush_not_busy, vb_alloc_valid_o |-> !way_busy[t2_vic_o.way], clk_i, rst_ni)
+  `HWD_ASSERT(a_own_line,
+              t2_valid_i && ((t2_op_i.kind == OpComplete) || (t2_op_i.kind == OpReplay))
+              && t2_op_i.has_way |-> view_i.hit[t2_op_i.way] && way_busy[t2_op_i.way],
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_owner_is_head,
+              t2_valid_i && ((t2_op_i.kind == OpComplete) || (t2_op_i.kind == OpReplay))
+              && t2_op_i.has_way |-> view_i.tags[t2_op_i.way].ptr == t2_op_i.trk,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_park_on_busy, trk_park_valid_o |-> hit_busy, clk_i, rst_ni)
+  `HWD_ASSERT(a_write_predicted,
+              t2_valid_i && data_op_valid && (data_op.op != DataRead) |-> t2_op_i.may_write,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_merge_predicted,
+              t2_valid_i && data_op_valid && (data_op.op == DataMerge) |-> !t2_op_i.full,
+              clk_i, rst_ni)
+  `HWD_ASSERT_ONEHOT0(a_ack_onehot, ack_valid_o, clk_i, rst_ni)
+  `HWD_ASSERT_ONEHOT0(a_done_onehot, done_valid_o, clk_i, rst_ni)
+  `HWD_ASSERT_KNOWN(a_data_op_known, data_op_valid_o, clk_i, rst_ni)
+  // a line sits in one valid way of its set at most
+  function automatic logic row_unique(tag_row_t tags, logic [NumWays-1:0] valid);
+    logic unique_tags;
+    unique_tags = 1'b1;
+    for (int i = 0; i < NumWays; i++) begin
+      for (int j = i + 1; j < NumWays; j++) begin
+        if (valid[i] && valid[j] && (tags[i].tag == tags[j].tag)) begin
+          unique_tags = 1'b0;
+        end
+      end
+    end
+    return unique_tags;
+  endfunction
+
+  `HWD_ASSERT(a_row_unique, t2_valid_i |-> row_unique(view_i.tags, way_valid), clk_i, rst_ni)
+
+endmodule
