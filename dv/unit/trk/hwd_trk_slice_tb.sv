@@ -1,0 +1,1695 @@
+// =============================================================================
+// hwd_trk_slice_tb.sv : tracker slice unit testbench
+// =============================================================================
+
+module hwd_trk_slice_tb;
+  import hwd_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned Bank = 2;
+  localparam int unsigned CycleLimit = 200000;
+  localparam int unsigned IdleLimit = 3000;
+  localparam int unsigned T2Distance = 2;
+
+  typedef enum int {
+    PlanIssue,
+    PlanOwned,
+    PlanHit
+  } plan_e;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  logic                                              clk;
+  logic                                              rst_n;
+  logic                                              free_valid;
+  trk_idx_t                                          free_idx;
+  logic                                              alloc_valid;
+  trk_alloc_t                                        alloc;
+  logic                                              op_valid;
+  logic                                              op_ready;
+  trk_op_t                                           op;
+  logic                                              replay_valid;
+  trk_replay_t                                       replay;
+  trk_idx_t                                          query_idx;
+  trk_status_t                                       status;
+  logic                                              park_valid;
+  trk_idx_t                                          park_idx;
+  logic                                              retire_valid;
+  trk_idx_t                                          retire_idx;
+  logic                                              req_valid;
+  logic                                              req_ready;
+  d2h_req_t                                          req;
+  logic                                              rsp_valid;
+  logic                                              rsp_ready;
+  h2d_rsp_t                                          rsp;
+  logic         [NumDataLanes-1:0]                   data_valid;
+  logic         [NumDataLanes-1:0]                   data_ready;
+  h2d_data_t    [NumDataLanes-1:0]                   data;
+  logic         [NumDataLanes-1:0]                   fill_valid;
+  logic         [NumDataLanes-1:0]                   fill_ready;
+  fill_half_t   [NumDataLanes-1:0]                   fill;
+  logic         [NumDataLanes-1:0]                   fill_done_valid;
+  fill_done_t   [NumDataLanes-1:0]                   fill_done;
+  logic                                              commit_loaded;
+  logic         [NumDataLanes-1:0]                   rb_valid;
+  rb_fill_t     [NumDataLanes-1:0]                   rb;
+  logic         [    NumPorts-1:0][NumDataLanes-1:0] rb_ready;
+  logic         [    NumPorts-1:0]                   resend_valid;
+  buf_idx_t                                          resend_idx;
+  logic         [    NumPorts-1:0]                   resend_ready;
+  logic                                              vb_release_valid;
+  vic_idx_t                                          vb_release_idx;
+  flush_range_t                                      flush;
+  logic                                              inrange;
+  logic         [       TrkIdxW:0]                   live_count;
+  err_evt_t     [ ErrPerSlice-1:0]                   err;
+
+  hwd_trk_slice #(
+      .BankId(Bank)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .free_valid_o      (free_valid),
+      .free_idx_o        (free_idx),
+      .alloc_valid_i     (alloc_valid),
+      .alloc_i           (alloc),
+      .op_valid_o        (op_valid),
+      .op_ready_i        (op_ready),
+      .op_o              (op),
+      .replay_valid_i    (replay_valid),
+      .replay_i          (replay),
+      .query_idx_i       (query_idx),
+      .status_o          (status),
+      .park_valid_i      (park_valid),
+      .park_idx_i        (park_idx),
+      .retire_valid_i    (retire_valid),
+      .retire_idx_i      (retire_idx),
+      .d2h_req_valid_o   (req_valid),
+      .d2h_req_ready_i   (req_ready),
+      .d2h_req_o         (req),
+      .h2d_rsp_valid_i   (rsp_valid),
+      .h2d_rsp_ready_o   (rsp_ready),
+      .h2d_rsp_i         (rsp),
+      .h2d_data_valid_i  (data_valid),
+      .h2d_data_ready_o  (data_ready),
+      .h2d_data_i        (data),
+      .fill_valid_o      (fill_valid),
+      .fill_ready_i      (fill_ready),
+      .fill_o            (fill),
+      .fill_done_valid_i (fill_done_valid),
+      .fill_done_i       (fill_done),
+      .commit_loaded_i   (commit_loaded),
+      .rb_fill_valid_o   (rb_valid),
+      .rb_fill_o         (rb),
+      .rb_fill_ready_i   (rb_ready),
+      .resend_valid_o    (resend_valid),
+      .resend_idx_o      (resend_idx),
+      .resend_ready_i    (resend_ready),
+      .vb_release_valid_i(vb_release_valid),
+      .vb_release_idx_i  (vb_release_idx),
+      .flush_i           (flush),
+      .inrange_live_o    (inrange),
+      .live_count_o      (live_count),
+      .err_o             (err)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Tracker model
+  // ===========================================================================
+
+  typedef struct {
+    bit          live;
+    trk_alloc_t  a;
+    d2h_req_op_e opcode;
+    bit          vb_waiting;
+    bit          chain_waiting;
+    bit          may_issue;
+    bit          issued;
+    bit          got_go;
+    mesi_e       go_state;
+    bit          go_err;
+    bit [1:0]    recv;
+    bit [1:0]    fill_taken;
+    bit [1:0]    written;
+    bit [1:0]    rb_taken;
+    half_t       half_data[2];
+    bit          owned_replay;
+    bit          parked;
+    bit          resend_seen;
+    bit          resend_taken;
+    bit          committed;
+    bit          woken;
+    bit          op_taken;
+    int          succ;
+    plan_e       plan;
+    d2h_req_op_e plan_opcode;
+  } trk_model_t;
+
+  trk_model_t  model            [  TrkPerBank];
+
+  // ===========================================================================
+  // Test bookkeeping
+  // ===========================================================================
+
+  string       test_name;
+  int unsigned seed;
+  int          errors;
+  longint      cycle;
+  longint      last_progress;
+  longint      released_at;
+
+  int          req_ready_pct;
+  int          fill_ready_pct;
+  int          rb_ready_pct;
+  int          resend_ready_pct;
+  int          op_ready_pct;
+  int          fill_done_max;
+  bit          op_hold;
+  bit          resend_hold;
+  bit          fill_done_hold;
+  bit          verbose;
+
+  h2d_rsp_t    rsp_queue        [           $];
+  h2d_data_t   data_queue       [NumDataLanes] [$];
+
+  typedef struct {
+    err_class_e cls;
+    int         src;
+    cqid_t      cqid;
+  } err_expect_t;
+
+  err_expect_t err_expected[$];
+  int          err_seen;
+
+  typedef struct {
+    longint   due;
+    trk_idx_t trk;
+    logic     half;
+  } fill_pending_t;
+
+  fill_pending_t fill_pending[$];
+
+  typedef struct {
+    longint  due;
+    trk_op_t op;
+  } t2_pending_t;
+
+  t2_pending_t                t2_pending         [         $];
+
+  longint                     commit_due         [         $];
+
+  int                         issue_count        [TrkPerBank];
+  trk_op_t                    op_log             [         $];
+  int                         resend_log         [         $];
+
+  bit                         alloc_req;
+  int                         alloc_done_idx;
+  bit                         release_with_alloc;
+  trk_alloc_t                 alloc_next;
+  bit                         release_req;
+  vic_idx_t                   release_next;
+  bit                         park_req;
+  trk_idx_t                   park_next;
+  bit                         query_override;
+  trk_idx_t                   query_next;
+
+  logic                       op_valid_q;
+  trk_op_t                    op_q;
+  logic                       op_ready_q;
+  logic                       req_valid_q;
+  d2h_req_t                   req_q;
+  logic                       req_ready_q;
+  logic        [NumPorts-1:0] resend_valid_q;
+  buf_idx_t                   resend_idx_q;
+  logic        [NumPorts-1:0] resend_ready_q;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, msg);
+  endfunction
+
+  function automatic bit chance(int pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  function automatic cqid_t cqid_of(int idx);
+    return cqid_t'((Bank << TrkIdxW) | idx);
+  endfunction
+
+  function automatic int live_total();
+    int n = 0;
+    for (int i = 0; i < TrkPerBank; i++) if (model[i].live) n++;
+    return n;
+  endfunction
+
+  function automatic int halves_expected(d2h_req_op_e opcode);
+    return (opcode == D2hRdOwnNoData) ? 0 : 2;
+  endfunction
+
+  function automatic bit go_legal(d2h_req_op_e opcode, mesi_e state);
+    case (opcode)
+      D2hRdShared:    return state inside {MesiS, MesiI};
+      D2hRdOwn:       return state inside {MesiE, MesiM, MesiI};
+      D2hRdOwnNoData: return state inside {MesiE, MesiI};
+      default:        return 1'b0;
+    endcase
+  endfunction
+
+  // every expected half is in the macro, or with the port for RdCurr
+  function automatic bit halves_done(int i);
+    if (halves_expected(model[i].opcode) == 0) return 1'b1;
+    if (model[i].a.has_way) return &model[i].written;
+    return &model[i].rb_taken;
+  endfunction
+
+  function automatic bit resend_due(int i);
+    if (!model[i].live || !model[i].a.write) return 1'b0;
+    if (model[i].owned_replay) return 1'b1;
+    return model[i].got_go && halves_done(i);
+  endfunction
+
+  function automatic bit complete_due(int i);
+    trk_model_t m = model[i];
+    if (!m.live || m.op_taken || m.chain_waiting) return 1'b0;
+    if (m.owned_replay) return m.committed;
+    if (!m.issued) return 1'b0;
+    if (m.opcode != D2hRdCurr && !m.got_go) return 1'b0;
+    if (!halves_done(i)) return 1'b0;
+    if (m.a.write && !m.go_err && !m.committed) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic int chain_tail(int head);
+    int t = head;
+    while (model[t].succ >= 0) t = model[t].succ;
+    return t;
+  endfunction
+
+  function automatic int outstanding_resend();
+    for (int i = 0; i < TrkPerBank; i++) if (model[i].live && model[i].resend_seen) return i;
+    return -1;
+  endfunction
+
+  function automatic void expect_err(err_class_e cls, int src, cqid_t cqid);
+    err_expect_t e;
+    e.cls  = cls;
+    e.src  = src;
+    e.cqid = cqid;
+    err_expected.push_back(e);
+  endfunction
+
+  // ===========================================================================
+  // Cycle driver
+  // ===========================================================================
+
+  // Inputs change at the falling edge, outputs are sampled one time unit later
+  // so that combinational ready and status paths have settled.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      apply_transfers();
+    end
+    drive_inputs();
+    #1;
+    sample_outputs();
+  end
+
+  task automatic drive_inputs();
+    // pipeline side pulses
+    alloc_valid      = 1'b0;
+    alloc            = '0;
+    replay_valid     = 1'b0;
+    replay           = '0;
+    retire_valid     = 1'b0;
+    retire_idx       = '0;
+    park_valid       = 1'b0;
+    park_idx         = '0;
+    vb_release_valid = 1'b0;
+    vb_release_idx   = '0;
+    fill_done_valid  = '0;
+    fill_done        = '0;
+    commit_loaded    = 1'b0;
+    query_idx        = query_override ? query_next : trk_idx_t'($urandom_range(TrkPerBank - 1));
+
+    if (!rst_n) begin
+      rsp_valid  = 1'b0;
+      data_valid = '0;
+      return;
+    end
+
+    // the pipeline allocates exactly the index offered in this cycle
+    if (alloc_req && free_valid) begin
+      alloc_valid    = 1'b1;
+      alloc          = alloc_next;
+      alloc.idx      = free_idx;
+      alloc_done_idx = free_idx;
+      alloc_req      = 1'b0;
+      if (release_with_alloc) begin
+        vb_release_valid   = 1'b1;
+        vb_release_idx     = alloc.vb_idx;
+        release_with_alloc = 1'b0;
+      end
+    end
+    if (release_req) begin
+      vb_release_valid = 1'b1;
+      vb_release_idx   = release_next;
+      release_req      = 1'b0;
+    end
+    if (park_req) begin
+      park_valid = 1'b1;
+      park_idx   = park_next;
+      park_req   = 1'b0;
+    end
+
+    // T2 of accepted ops
+    if (t2_pending.size() > 0 && t2_pending[0].due <= cycle) begin
+      t2_pending_t t = t2_pending.pop_front();
+      drive_t2(t.op);
+    end
+
+    // data array
+    for (int l = 0; l < NumDataLanes; l++) begin
+      if (!fill_done_hold && fill_pending.size() > 0 && fill_pending[0].due <= cycle) begin
+        fill_pending_t f = fill_pending.pop_front();
+        fill_done_valid[l] = 1'b1;
+        fill_done[l].trk = f.trk;
+        fill_done[l].half = f.half;
+        model[f.trk].written[f.half] = 1'b1;
+      end
+    end
+    if (commit_due.size() > 0 && commit_due[0] <= cycle) begin
+      void'(commit_due.pop_front());
+      commit_loaded = 1'b1;
+      for (int i = 0; i < TrkPerBank; i++)
+      if (model[i].live && model[i].resend_taken && !model[i].committed) model[i].committed = 1'b1;
+    end
+
+    // host messages, held until taken
+    rsp_valid = (rsp_queue.size() > 0);
+    rsp       = rsp_valid ? rsp_queue[0] : '0;
+    for (int l = 0; l < NumDataLanes; l++) begin
+      data_valid[l] = (data_queue[l].size() > 0);
+      data[l]       = data_valid[l] ? data_queue[l][0] : '0;
+    end
+
+    // consumer readiness
+    req_ready = chance(req_ready_pct);
+    op_ready  = !op_hold && chance(op_ready_pct);
+    for (int l = 0; l < NumDataLanes; l++) begin
+      fill_ready[l] = chance(fill_ready_pct);
+      for (int p = 0; p < NumPorts; p++) rb_ready[p][l] = chance(rb_ready_pct);
+    end
+    for (int p = 0; p < NumPorts; p++) resend_ready[p] = !resend_hold && chance(resend_ready_pct);
+  endtask
+
+  // T2 actions of the pipeline for an op granted two cycles earlier
+  task automatic drive_t2(trk_op_t o);
+    int i = o.idx;
+    if (o.kind == TrkOpComplete) begin
+      query_idx = o.idx;
+      retire_valid = 1'b1;
+      retire_idx = o.idx;
+    end else begin
+      case (model[i].plan)
+        PlanHit: begin
+          retire_valid = 1'b1;
+          retire_idx   = o.idx;
+        end
+        PlanOwned: begin
+          replay_valid   = 1'b1;
+          replay.idx     = o.idx;
+          replay.outcome = ReplayOwned;
+          replay.opcode  = model[i].opcode;
+        end
+        default: begin
+          replay_valid   = 1'b1;
+          replay.idx     = o.idx;
+          replay.outcome = ReplayIssue;
+          replay.opcode  = model[i].plan_opcode;
+        end
+      endcase
+    end
+  endtask
+
+  // ===========================================================================
+  // Output checks, sampled before the rising edge
+  // ===========================================================================
+
+  bit                             fire_alloc;
+  trk_alloc_t                     fire_alloc_v;
+  bit                             fire_release;
+  vic_idx_t                       fire_release_v;
+  bit                             fire_park;
+  trk_idx_t                       fire_park_v;
+  bit                             fire_retire;
+  trk_idx_t                       fire_retire_v;
+  bit                             fire_replay;
+  trk_replay_t                    fire_replay_v;
+  bit                             status_check;
+  trk_status_t                    status_v;
+  trk_idx_t                       status_idx;
+  bit                             fire_req;
+  d2h_req_t                       fire_req_v;
+  bit                             fire_rsp;
+  h2d_rsp_t                       fire_rsp_v;
+  bit          [NumDataLanes-1:0] fire_data;
+  h2d_data_t                      fire_data_v      [NumDataLanes];
+  bit          [NumDataLanes-1:0] fire_fill;
+  fill_half_t                     fire_fill_v      [NumDataLanes];
+  bit          [NumDataLanes-1:0] fire_rb;
+  rb_fill_t                       fire_rb_v        [NumDataLanes];
+  bit                             fire_resend;
+  int                             fire_resend_port;
+  buf_idx_t                       fire_resend_idx;
+  bit                             fire_op;
+  trk_op_t                        fire_op_v;
+  bit                             fire_commit;
+
+  task automatic sample_outputs();
+    fire_alloc   = 0;
+    fire_release = 0;
+    fire_park    = 0;
+    fire_retire  = 0;
+    fire_replay  = 0;
+    status_check = 0;
+    fire_req     = 0;
+    fire_rsp     = 0;
+    fire_data    = '0;
+    fire_fill    = '0;
+    fire_rb      = '0;
+    fire_resend  = 0;
+    fire_op      = 0;
+    fire_commit  = 0;
+    if (!rst_n) begin
+      released_at    = cycle;
+      op_valid_q     = 1'b0;
+      req_valid_q    = 1'b0;
+      resend_valid_q = '0;
+      if (op_valid || req_valid || |resend_valid || |fill_valid || |rb_valid)
+        fail("valid output high while in reset");
+      return;
+    end
+
+    if (verbose && (alloc_valid || retire_valid || replay_valid || op_valid))
+      $display(
+          "[%0d] t=%0t alloc %0d/%0d free %0d/%0d retire %0d/%0d op %0d/%0d",
+          cycle,
+          $time,
+          alloc_valid,
+          alloc.idx,
+          free_valid,
+          free_idx,
+          retire_valid,
+          retire_idx,
+          op_valid,
+          op.idx
+      );
+
+    fire_alloc     = alloc_valid;
+    fire_alloc_v   = alloc;
+    fire_release   = vb_release_valid;
+    fire_release_v = vb_release_idx;
+    fire_park      = park_valid;
+    fire_park_v    = park_idx;
+    fire_retire    = retire_valid;
+    fire_retire_v  = retire_idx;
+    fire_replay    = replay_valid;
+    fire_replay_v  = replay;
+    fire_commit    = commit_loaded;
+
+    // status lookup of a retiring completion
+    if (retire_valid && model[retire_idx].op_taken) begin
+      status_check = 1;
+      status_v     = status;
+      status_idx   = query_idx;
+    end
+
+    // handshake stability
+    if (op_valid_q && !op_ready_q) begin
+      trk_op_t held = op_q;
+      trk_op_t now = op;
+      held.urgent = 1'b0;
+      now.urgent  = 1'b0;
+      if (!op_valid) fail("op_valid dropped before op_ready");
+      else if (held != now) fail("op_o changed before op_ready");
+      else if (op_q.urgent && !op.urgent) fail("op_o urgent fell before op_ready");
+    end
+    if (req_valid_q && !req_ready_q && (!req_valid || req != req_q))
+      fail("d2h_req dropped or changed before ready");
+    for (int p = 0; p < NumPorts; p++)
+      if (resend_valid_q[p] && !resend_ready_q[p] && (!resend_valid[p] || resend_idx != resend_idx_q))
+        fail($sformatf("resend to port %0d dropped or changed before ready", p));
+    if ($countones(resend_valid) > 1) fail("resend_valid_o names more than one port");
+
+    // free index offered
+    if (free_valid && model[free_idx].live)
+      fail($sformatf("free_idx_o %0d names a live tracker", free_idx));
+    // the free index may need one cycle after reset to become valid
+    if (!free_valid && live_total() < TrkPerBank - 1 && cycle > released_at + 2 && !fire_alloc)
+      fail($sformatf("free_valid_o low with %0d live trackers", live_total()));
+
+    // transfers at the coming edge
+    fire_req   = req_valid && req_ready;
+    fire_req_v = req;
+    fire_rsp   = rsp_valid && rsp_ready;
+    fire_rsp_v = rsp;
+    for (int l = 0; l < NumDataLanes; l++) begin
+      fire_data[l]   = data_valid[l] && data_ready[l];
+      fire_data_v[l] = data[l];
+      fire_fill[l]   = fill_valid[l] && fill_ready[l];
+      fire_fill_v[l] = fill[l];
+      fire_rb[l]     = rb_valid[l] && rb_ready[rb[l].port][l];
+      fire_rb_v[l]   = rb[l];
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      if (resend_valid[p] && resend_ready[p]) begin
+        fire_resend      = 1;
+        fire_resend_port = p;
+        fire_resend_idx  = resend_idx;
+      end
+    end
+    fire_op   = op_valid && op_ready;
+    fire_op_v = op;
+
+    if (op_valid) check_op_offer(op);
+    for (int p = 0; p < NumPorts; p++) if (resend_valid[p]) check_resend_offer(p, resend_idx);
+
+    // error outputs
+    for (int k = 0; k < ErrPerSlice; k++) if (err[k].valid) check_err(k, err[k]);
+
+    op_valid_q     = op_valid;
+    op_q           = op;
+    op_ready_q     = op_ready;
+    req_valid_q    = req_valid;
+    req_q          = req;
+    req_ready_q    = req_ready;
+    resend_valid_q = resend_valid;
+    resend_idx_q   = resend_idx;
+    resend_ready_q = resend_ready;
+  endtask
+
+  function automatic void check_op_offer(trk_op_t o);
+    trk_model_t m = model[o.idx];
+    string      who = $sformatf("op for tracker %0d", o.idx);
+    bit         urgent_exp;
+    if (!m.live) begin
+      fail({who, " offered while free"});
+      return;
+    end
+    if (o.kind == TrkOpComplete) begin
+      if (!complete_due(o.idx)) begin
+        fail($sformatf(
+             "%s: completion offered early (go %0d halves %b/%b rb %b commit %0d)",
+             who,
+             m.got_go,
+             m.written,
+             m.recv,
+             m.rb_taken,
+             m.committed
+             ));
+        return;
+      end
+      if (o.opcode != m.opcode)
+        fail($sformatf("%s: opcode %0d, expected %0d", who, o.opcode, m.opcode));
+      if (!m.owned_replay && m.opcode != D2hRdCurr) begin
+        if (o.go_err != m.go_err)
+          fail($sformatf("%s: go_err %0d, expected %0d", who, o.go_err, m.go_err));
+        if (!m.go_err && o.go_state != m.go_state)
+          fail($sformatf("%s: go_state %0d, expected %0d", who, o.go_state, m.go_state));
+      end
+      urgent_exp = m.parked || m.committed;
+      if (o.urgent != urgent_exp)
+        fail($sformatf("%s: urgent %0d, expected %0d", who, o.urgent, urgent_exp));
+    end else begin
+      if (!m.woken || m.op_taken) fail({who, ": replay offered for a tracker that was not woken"});
+    end
+    if (o.addr != m.a.addr || o.has_way != m.a.has_way || o.write != m.a.write ||
+        o.full != m.a.full || o.port != m.a.port || o.buf_idx != m.a.buf_idx ||
+        (m.a.has_way && o.way != m.a.way))
+      fail({who, ": record fields differ from the allocation"});
+  endfunction
+
+  function automatic void check_resend_offer(int p, buf_idx_t idx);
+    int hit = -1;
+    for (int i = 0; i < TrkPerBank; i++)
+    if (model[i].live && model[i].a.write && model[i].a.port == p && model[i].a.buf_idx == idx)
+      hit = i;
+    if (hit < 0) begin
+      fail($sformatf("resend for port %0d line %0d names no live write tracker", p, idx));
+      return;
+    end
+    if (!resend_due(hit))
+      fail($sformatf("resend for tracker %0d before GO and its halves were written", hit));
+    if (!model[hit].resend_seen) begin
+      int other = outstanding_resend();
+      if (other >= 0 && other != hit)
+        fail($sformatf("resend for tracker %0d while tracker %0d still holds one", hit, other));
+      model[hit].resend_seen = 1'b1;
+    end
+  endfunction
+
+  function automatic void check_err(int src, err_evt_t e);
+    err_seen++;
+    for (int j = 0; j < err_expected.size(); j++) begin
+      if (err_expected[j].cls == e.cls && err_expected[j].src == src && err_expected[j].cqid == e.cqid) begin
+        err_expected.delete(j);
+        return;
+      end
+    end
+    fail($sformatf("unexpected error class %0d on err_o[%0d] cqid %0d", e.cls, src, e.cqid));
+  endfunction
+
+  // ===========================================================================
+  // Model updates at the rising edge
+  // ===========================================================================
+
+  task automatic apply_transfers();
+    bit progress = 0;
+
+    if (fire_alloc) begin
+      trk_alloc_t a = fire_alloc_v;
+      int         i = a.idx;
+      trk_model_t m;
+      if (model[i].live) fail($sformatf("allocation of live tracker %0d", i));
+      m               = model[i];
+      m.live          = 1'b1;
+      m.a             = a;
+      m.opcode        = a.opcode;
+      m.vb_waiting    = a.vb_wait && !(fire_release && fire_release_v == a.vb_idx);
+      m.chain_waiting = a.chained;
+      m.may_issue     = a.issue && !a.chained && !m.vb_waiting;
+      m.issued        = 0;
+      m.got_go        = 0;
+      m.go_err        = 0;
+      m.recv          = '0;
+      m.fill_taken    = '0;
+      m.written       = '0;
+      m.rb_taken      = '0;
+      m.owned_replay  = 0;
+      m.parked        = 0;
+      m.resend_seen   = 0;
+      m.resend_taken  = 0;
+      m.committed     = 0;
+      m.woken         = 0;
+      m.op_taken      = 0;
+      m.succ          = -1;
+      m.plan          = PlanIssue;
+      m.plan_opcode   = D2hRdShared;
+      model[i]        = m;
+      issue_count[i]  = 0;
+      if (a.chained) model[chain_tail(a.head)].succ = i;
+      progress = 1;
+    end
+
+    if (fire_release) begin
+      for (int i = 0; i < TrkPerBank; i++) begin
+        if (model[i].live && model[i].vb_waiting && model[i].a.vb_idx == fire_release_v &&
+            !(fire_alloc && fire_alloc_v.idx == i)) begin
+          model[i].vb_waiting = 1'b0;
+          model[i].may_issue  = model[i].a.issue && !model[i].chain_waiting;
+        end
+      end
+    end
+
+    if (fire_park) model[fire_park_v].parked = 1'b1;
+
+    if (fire_req) begin
+      int i = fire_req_v.cqid[TrkIdxW-1:0];
+      if (fire_req_v.cqid != cqid_of(i))
+        fail($sformatf("D2H cqid %0d does not carry bank %0d", fire_req_v.cqid, Bank));
+      else if (!model[i].live) fail($sformatf("D2H request for free tracker %0d", i));
+      else if (!model[i].may_issue)
+        fail($sformatf("D2H request for tracker %0d that may not issue", i));
+      else if (model[i].issued) fail($sformatf("D2H request for tracker %0d sent twice", i));
+      else begin
+        if (fire_req_v.opcode != model[i].opcode)
+          fail($sformatf(
+               "D2H opcode %0d for tracker %0d, expected %0d", fire_req_v.opcode, i, model[i].opcode
+               ));
+        if (fire_req_v.addr != model[i].a.addr)
+          fail($sformatf("D2H address wrong for tracker %0d", i));
+        model[i].issued = 1'b1;
+      end
+      issue_count[i]++;
+      progress = 1;
+    end
+
+    if (fire_rsp) begin
+      void'(rsp_queue.pop_front());
+      take_go(fire_rsp_v);
+      progress = 1;
+    end
+
+    for (int l = 0; l < NumDataLanes; l++) begin
+      if (fire_data[l]) begin
+        void'(data_queue[l].pop_front());
+        take_half(l, fire_data_v[l]);
+        progress = 1;
+      end
+    end
+
+    for (int l = 0; l < NumDataLanes; l++) begin
+      if (fire_fill[l]) begin
+        fill_half_t f = fire_fill_v[l];
+        trk_model_t m = model[f.trk];
+        fill_pending_t p;
+        half_t expect_data = m.recv[f.half] ? m.half_data[f.half] : presented_half(f.trk, f.half);
+        if (!m.live || !m.a.has_way || !(m.recv[f.half] || presented(
+                f.trk, f.half
+            )) || m.fill_taken[f.half])
+          fail($sformatf("fill for tracker %0d half %0d not expected", f.trk, f.half));
+        else if (f.set != addr_set(m.a.addr) || f.way != m.a.way || f.data != expect_data)
+          fail($sformatf("fill for tracker %0d half %0d has wrong set, way or data", f.trk, f.half
+               ));
+        model[f.trk].fill_taken[f.half] = 1'b1;
+        p.due = cycle + 1 + $urandom_range(fill_done_max);
+        p.trk = f.trk;
+        p.half = f.half;
+        fill_pending.push_back(p);
+        fill_pending.sort() with (item.due);
+        progress = 1;
+      end
+      if (fire_rb[l]) begin
+        rb_fill_t r = fire_rb_v[l];
+        int       hit = -1;
+        for (int i = 0; i < TrkPerBank; i++)
+        if (model[i].live && !model[i].a.write && model[i].a.port == r.port && model[i].a.buf_idx == r.buf_idx)
+          hit = i;
+        if (hit < 0)
+          fail($sformatf("read buffer half for port %0d line %0d names no read", r.port, r.buf_idx
+               ));
+        else if (!(model[hit].recv[r.half] || presented(
+                hit, r.half
+            )) || model[hit].rb_taken[r.half])
+          fail($sformatf("read buffer half %0d of tracker %0d not expected", r.half, hit));
+        else if (r.data != (model[hit].recv[r.half] ? model[hit].half_data[r.half] : presented_half(
+                hit, r.half
+            )))
+          fail($sformatf("read buffer half %0d of tracker %0d has wrong data", r.half, hit));
+        else model[hit].rb_taken[r.half] = 1'b1;
+        progress = 1;
+      end
+    end
+
+    if (fire_resend) begin
+      for (int i = 0; i < TrkPerBank; i++) begin
+        if (model[i].live && model[i].a.write && model[i].a.port == fire_resend_port &&
+            model[i].a.buf_idx == fire_resend_idx) begin
+          model[i].resend_taken = 1'b1;
+          resend_log.push_back(i);
+        end
+      end
+      commit_due.push_back(cycle + 1 + $urandom_range(3));
+      progress = 1;
+    end
+
+    if (fire_op) begin
+      t2_pending_t t;
+      if (verbose)
+        $display(
+            "[%0d] op %0d kind %0d urgent %0d",
+            cycle,
+            fire_op_v.idx,
+            fire_op_v.kind,
+            fire_op_v.urgent
+        );
+      model[fire_op_v.idx].op_taken = 1'b1;
+      op_log.push_back(fire_op_v);
+      t.due = cycle + T2Distance - 1;
+      t.op  = fire_op_v;
+      t2_pending.push_back(t);
+      progress = 1;
+    end
+
+    if (status_check) begin
+      int i = fire_retire_v;
+      if (status_idx == i) begin
+        bit succ_exp = (model[i].succ >= 0);
+        if (!status_v.live) fail($sformatf("status of completing tracker %0d not live", i));
+        if (status_v.succ_valid != succ_exp)
+          fail(
+              $sformatf(
+              "status of tracker %0d succ_valid %0d, expected %0d", i, status_v.succ_valid, succ_exp
+              ));
+        else if (succ_exp && status_v.succ != trk_idx_t'(model[i].succ))
+          fail($sformatf(
+               "status of tracker %0d succ %0d, expected %0d", i, status_v.succ, model[i].succ));
+      end
+    end
+
+    if (fire_replay) begin
+      int i = fire_replay_v.idx;
+      model[i].op_taken = 1'b0;
+      model[i].woken    = 1'b0;
+      if (fire_replay_v.outcome == ReplayOwned) begin
+        model[i].owned_replay = 1'b1;
+      end else begin
+        model[i].opcode    = fire_replay_v.opcode;
+        model[i].may_issue = !model[i].vb_waiting;
+      end
+      progress = 1;
+    end
+
+    if (fire_retire) begin
+      int i = fire_retire_v;
+      if (verbose) $display("[%0d] retire %0d", cycle, i);
+      if (model[i].succ >= 0) begin
+        int s = model[i].succ;
+        model[s].chain_waiting = 1'b0;
+        model[s].woken         = 1'b1;
+      end
+      model[i].live = 1'b0;
+      progress = 1;
+    end
+
+    if (progress) last_progress = cycle;
+  endtask
+
+  // A slice may pass a half on before it takes it from the channel, so a
+  // half still presented at the H2D input is accepted as its source.
+  function automatic bit presented(int idx, logic half);
+    for (int l = 0; l < NumDataLanes; l++)
+    if (data_queue[l].size() > 0 && data_queue[l][0].cqid == cqid_of(
+            idx
+        ) && data_queue[l][0].half == half)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic half_t presented_half(int idx, logic half);
+    for (int l = 0; l < NumDataLanes; l++)
+    if (data_queue[l].size() > 0 && data_queue[l][0].cqid == cqid_of(
+            idx
+        ) && data_queue[l][0].half == half)
+      return data_queue[l][0].data;
+    return '0;
+  endfunction
+
+  function automatic void take_go(h2d_rsp_t r);
+    int i = r.cqid[TrkIdxW-1:0];
+    bit own_cqid = (r.cqid < NumTrk) && (r.cqid[TrkIdxW+:BankW] == Bank);
+    if (!own_cqid || !model[i].live || !model[i].issued || model[i].opcode == D2hRdCurr ||
+        r.opcode != H2dGo) begin
+      expect_err(ErrRspCqid, 0, r.cqid);
+    end else if (model[i].got_go) begin
+      expect_err(ErrDupGo, 0, r.cqid);
+    end else begin
+      model[i].got_go   = 1'b1;
+      model[i].go_state = r.state;
+      model[i].go_err   = (r.state == MesiI);
+      if (!go_legal(model[i].opcode, r.state)) begin
+        model[i].go_err = 1'b1;
+        expect_err(ErrGoState, 0, r.cqid);
+      end
+    end
+  endfunction
+
+  function automatic void take_half(int lane, h2d_data_t d);
+    int i = d.cqid[TrkIdxW-1:0];
+    bit own_cqid = (d.cqid < NumTrk) && (d.cqid[TrkIdxW+:BankW] == Bank);
+    if (!own_cqid || !model[i].live || !model[i].issued) begin
+      expect_err(ErrDataCqid, 1 + lane, d.cqid);
+    end else if (model[i].opcode == D2hRdOwnNoData) begin
+      expect_err(ErrDataNone, 1 + lane, d.cqid);
+    end else if (model[i].recv[d.half]) begin
+      expect_err(ErrDupHalf, 1 + lane, d.cqid);
+    end else begin
+      model[i].recv[d.half]      = 1'b1;
+      model[i].half_data[d.half] = d.data;
+      // a half that no consumer takes counts as taken
+      if (!model[i].a.has_way) model[i].fill_taken[d.half] = 1'b1;
+      if (model[i].a.write) model[i].rb_taken[d.half] = 1'b1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Test helpers
+  // ===========================================================================
+
+  function automatic void reset_model();
+    for (int i = 0; i < TrkPerBank; i++) begin
+      model[i].live  = 1'b0;
+      model[i].succ  = -1;
+      issue_count[i] = 0;
+    end
+    rsp_queue.delete();
+    data_queue[0].delete();
+    data_queue[1].delete();
+    fill_pending.delete();
+    t2_pending.delete();
+    commit_due.delete();
+    err_expected.delete();
+    alloc_req          = 1'b0;
+    release_req        = 1'b0;
+    release_with_alloc = 1'b0;
+    park_req           = 1'b0;
+  endfunction
+
+  // Test steps run after the sample of their cycle, so their requests are
+  // driven at the next falling edge whatever the process order.
+  task automatic tick(int n = 1);
+    repeat (n) begin
+      @(negedge clk);
+      #2;
+    end
+  endtask
+
+  function automatic line_addr_t pick_addr(int n);
+    line_addr_t a;
+    a = {$urandom(), $urandom()};
+    a[BankW-1:0] = Bank;
+    a[BankW+:8] = n[7:0];
+    return a;
+  endfunction
+
+  function automatic half_t rand_half();
+    half_t h;
+    for (int k = 0; k < HalfW / 32; k++) h[32*k+:32] = $urandom();
+    return h;
+  endfunction
+
+  // allocate one tracker and return its index
+  task automatic do_alloc(input d2h_req_op_e opcode, input bit write, input bit has_way,
+                          input bit chained, input int head, input bit vb_wait, input int vb_idx,
+                          input line_addr_t addr, input int port, input int buf_idx, output int idx,
+                          input bit with_release = 0);
+    int n = 0;
+    alloc_next         = '0;
+    alloc_next.opcode  = opcode;
+    alloc_next.issue   = !chained;
+    alloc_next.addr    = addr;
+    alloc_next.has_way = has_way;
+    alloc_next.way     = way_t'($urandom_range(NumWays - 1));
+    alloc_next.write   = write;
+    alloc_next.full    = (opcode == D2hRdOwnNoData);
+    alloc_next.port    = port_t'(port);
+    alloc_next.buf_idx = buf_idx_t'(buf_idx);
+    alloc_next.chained = chained;
+    alloc_next.head    = trk_idx_t'(head < 0 ? 0 : head);
+    alloc_next.vb_wait = vb_wait;
+    alloc_next.vb_idx  = vic_idx_t'(vb_idx);
+    alloc_req          = 1'b1;
+    release_with_alloc = with_release;
+    while (alloc_req) begin
+      tick();
+      if (++n > 200) begin
+        fail("no free tracker offered");
+        alloc_req = 1'b0;
+        idx       = 0;
+        return;
+      end
+    end
+    idx = alloc_done_idx;
+    if (verbose)
+      $display(
+          "[%0d] alloc %0d opcode %0d port %0d line %0d chained %0d",
+          cycle,
+          idx,
+          opcode,
+          port,
+          buf_idx,
+          chained
+      );
+    tick();
+  endtask
+
+  task automatic send_go(int idx, mesi_e state, int uqid = 0);
+    h2d_rsp_t r;
+    r.opcode = H2dGo;
+    r.state  = state;
+    r.cqid   = cqid_of(idx);
+    r.uqid   = uqid_t'(uqid);
+    rsp_queue.push_back(r);
+  endtask
+
+  task automatic send_half(int idx, int half, int lane = -1);
+    h2d_data_t d;
+    d.cqid = cqid_of(idx);
+    d.half = half[0];
+    d.data = rand_half();
+    if (lane < 0) lane = $urandom_range(NumDataLanes - 1);
+    data_queue[lane].push_back(d);
+  endtask
+
+  task automatic wait_issued(int idx, int limit = 500);
+    int n = 0;
+    while (!model[idx].issued) begin
+      tick();
+      if (++n > limit) begin
+        fail($sformatf("tracker %0d never issued its D2H request", idx));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_free(int idx, int limit = 2000);
+    int n = 0;
+    while (model[idx].live) begin
+      tick();
+      if (++n > limit) begin
+        fail($sformatf("tracker %0d never retired", idx));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_quiet(int limit = 3000);
+    int n = 0;
+    while (rsp_queue.size() > 0 || data_queue[0].size() > 0 || data_queue[1].size() > 0 ||
+           live_total() > 0) begin
+      tick();
+      if (++n > limit) begin
+        fail($sformatf("traffic did not drain, %0d trackers live", live_total()));
+        return;
+      end
+    end
+    tick(8);
+  endtask
+
+  task automatic check_not_issued(int idx, int cycles);
+    repeat (cycles) begin
+      tick();
+      if (model[idx].issued) return;
+    end
+  endtask
+
+  task automatic check_live_count(string where);
+    tick(3);
+    if (live_count != live_total())
+      fail($sformatf("%s: live_count_o %0d, expected %0d", where, live_count, live_total()));
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  // each opcode, both halves and GO in every order, one tracker at a time
+  task automatic test_orders();
+    int order[6][3] = '{'{0, 1, 2}, '{0, 2, 1}, '{1, 0, 2}, '{1, 2, 0}, '{2, 0, 1}, '{2, 1, 0}};
+    d2h_req_op_e ops[4] = '{D2hRdShared, D2hRdOwn, D2hRdOwnNoData, D2hRdCurr};
+    foreach (ops[k]) begin
+      for (int o = 0; o < 6; o++) begin
+        int    idx;
+        bit    write = ops[k] inside {D2hRdOwn, D2hRdOwnNoData};
+        bit    has_way = (ops[k] != D2hRdCurr);
+        mesi_e state = (ops[k] == D2hRdShared) ? MesiS : MesiE;
+        do_alloc(ops[k], write, has_way, 0, -1, 0, 0, pick_addr(o), o % NumPorts, 8 * k + o, idx);
+        wait_issued(idx);
+        for (int s = 0; s < 3; s++) begin
+          case (order[o][s])
+            0: if (ops[k] != D2hRdCurr) send_go(idx, state, o);
+            1: if (ops[k] != D2hRdOwnNoData) send_half(idx, 0);
+            default: if (ops[k] != D2hRdOwnNoData) send_half(idx, 1);
+          endcase
+          tick($urandom_range(6));
+        end
+        wait_free(idx);
+      end
+    end
+    check_live_count("after orders");
+  endtask
+
+  // many trackers, GO and halves shuffled over both lanes
+  task automatic test_interleave();
+    int idx [$];
+    int msgs[$];
+    for (int r = 0; r < 4; r++) begin
+      idx.delete();
+      msgs.delete();
+      for (int n = 0; n < 40; n++) begin
+        int t;
+        int kind = $urandom_range(3);
+        d2h_req_op_e opcode = (kind == 0) ? D2hRdShared : (kind == 1) ? D2hRdOwn :
+                              (kind == 2) ? D2hRdOwnNoData : D2hRdCurr;
+        do_alloc(opcode, kind inside {1, 2}, kind != 3, 0, -1, 0, 0, pick_addr(n), n % NumPorts,
+                 (r * 40 + n) % 64, t);
+        idx.push_back(t);
+      end
+      if (r == 0) check_live_count("40 live");
+      foreach (idx[n]) wait_issued(idx[n]);
+      foreach (idx[n]) begin
+        d2h_req_op_e opcode = model[idx[n]].opcode;
+        if (opcode != D2hRdCurr) msgs.push_back(idx[n] * 4 + 0);
+        if (opcode != D2hRdOwnNoData) begin
+          msgs.push_back(idx[n] * 4 + 1);
+          msgs.push_back(idx[n] * 4 + 2);
+        end
+      end
+      msgs.shuffle();
+      foreach (msgs[m]) begin
+        int t = msgs[m] / 4;
+        case (msgs[m] % 4)
+          0:
+          send_go(t,
+                  (model[t].opcode == D2hRdShared) ? MesiS :
+                        (model[t].opcode == D2hRdOwnNoData || $urandom_range(
+                  1) == 0) ? MesiE : MesiM);
+          1: send_half(t, 0);
+          default: send_half(t, 1);
+        endcase
+        if (chance(30)) tick();
+      end
+      wait_quiet(6000);
+    end
+    check_live_count("after interleave");
+  endtask
+
+  // full slice, then drain
+  task automatic test_full();
+    int idx[$];
+    for (int n = 0; n < TrkPerBank; n++) begin
+      int t;
+      do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(n), n % NumPorts, n, t);
+      idx.push_back(t);
+    end
+    tick(4);
+    if (free_valid) fail("free_valid_o high with all 64 trackers live");
+    check_live_count("64 live");
+    foreach (idx[n]) wait_issued(idx[n]);
+    foreach (idx[n]) begin
+      send_half(idx[n], 1);
+      send_go(idx[n], MesiS);
+      send_half(idx[n], 0);
+    end
+    wait_quiet(8000);
+    check_live_count("after full");
+  endtask
+
+  // every error class of the slice
+  task automatic test_errors();
+    int rd;
+    int nodata;
+    int curr;
+    int head;
+    int tail;
+
+    // free tracker and foreign CQIDs
+    send_go(5, MesiS);
+    send_half(6, 0, 1);
+    tick(20);
+
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(1), 0, 1, rd);
+    do_alloc(D2hRdOwnNoData, 1, 1, 0, -1, 0, 0, pick_addr(2), 1, 2, nodata);
+    do_alloc(D2hRdCurr, 0, 0, 0, -1, 0, 0, pick_addr(3), 2, 3, curr);
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, pick_addr(4), 3, 4, head);
+    do_alloc(D2hRdShared, 0, 1, 1, head, 0, 0, pick_addr(4), 0, 5, tail);
+    wait_issued(rd);
+    wait_issued(nodata);
+    wait_issued(curr);
+    wait_issued(head);
+
+    // chained tracker not issued
+    send_go(tail, MesiS);
+    send_half(tail, 0, 0);
+    tick(10);
+
+    // GO for RdCurr
+    send_go(curr, MesiS);
+    // data for RdOwnNoData
+    send_half(nodata, 1, 0);
+    tick(10);
+
+    // duplicate GO and half, illegal GO state
+    send_go(rd, MesiE);
+    tick(10);
+    send_go(rd, MesiS);
+    send_half(rd, 0, 0);
+    tick(10);
+    send_half(rd, 0, 1);
+    send_half(rd, 1, 1);
+    tick(10);
+
+
+    // finish the live ones
+    send_go(nodata, MesiE);
+    send_half(curr, 0);
+    send_half(curr, 1);
+    send_go(head, MesiM);
+    send_half(head, 0);
+    send_half(head, 1);
+    tick(40);
+    wait_issued(tail);
+    send_go(tail, MesiS);
+    send_half(tail, 0);
+    send_half(tail, 1);
+    wait_quiet();
+    if (err_expected.size() != 0)
+      fail($sformatf(
+           "%0d expected errors not reported, first class %0d",
+           err_expected.size(),
+           err_expected[0].cls
+           ));
+  endtask
+
+  // chains: handover, replay issue, replay hit, replay owned
+  task automatic test_chain();
+    int head;
+    int rd_hit;
+    int wr_owned;
+    int rd_miss;
+    line_addr_t a = pick_addr(9);
+
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, a, 0, 10, head);
+    do_alloc(D2hRdShared, 0, 1, 1, head, 0, 0, a, 1, 11, rd_hit);
+    do_alloc(D2hRdOwn, 1, 1, 1, head, 0, 0, a, 2, 12, wr_owned);
+    do_alloc(D2hRdShared, 0, 1, 1, head, 0, 0, a, 3, 13, rd_miss);
+    model[rd_hit].plan         = PlanHit;
+    model[wr_owned].plan       = PlanOwned;
+    model[rd_miss].plan        = PlanIssue;
+    model[rd_miss].plan_opcode = D2hRdShared;
+
+    wait_issued(head);
+    check_not_issued(rd_hit, 30);
+    if (model[rd_hit].issued || model[wr_owned].issued || model[rd_miss].issued)
+      fail("chained tracker issued before its replay");
+
+    // status of the head before and after GO
+    query_override = 1'b1;
+    query_next     = trk_idx_t'(head);
+    tick(2);
+    if (!status.live || status.owned || !status.succ_valid || status.succ != trk_idx_t'(rd_hit))
+      fail($sformatf(
+           "head status before GO: live %0d owned %0d succ %0d/%0d",
+           status.live,
+           status.owned,
+           status.succ_valid,
+           status.succ
+           ));
+    send_go(head, MesiE);
+    tick(12);
+    if (!status.owned) fail("head not owned after GO");
+    query_override = 1'b0;
+
+    send_half(head, 1);
+    send_half(head, 0);
+    wait_free(head);
+    wait_free(rd_hit);
+
+    // the owned replay asks for its resend without a GO
+    wait_free(wr_owned);
+    if (model[wr_owned].issued) fail("replay-owned write sent a D2H request");
+    wait_issued(rd_miss);
+    send_go(rd_miss, MesiS);
+    send_half(rd_miss, 0);
+    send_half(rd_miss, 1);
+    wait_quiet();
+  endtask
+
+  // a non-allocating read of a busy line joins the chain and replays
+  task automatic test_chain_rdcurr();
+    int         head;
+    int         curr;
+    line_addr_t a = pick_addr(12);
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, a, 0, 15, head);
+    do_alloc(D2hRdCurr, 0, 0, 1, head, 0, 0, a, 1, 16, curr);
+    model[curr].plan        = PlanIssue;
+    model[curr].plan_opcode = D2hRdCurr;
+    wait_issued(head);
+    send_go(head, MesiE);
+    send_half(head, 0);
+    send_half(head, 1);
+    wait_free(head);
+    wait_issued(curr);
+    if (model[curr].issued && model[curr].opcode != D2hRdCurr)
+      fail("chained RdCurr replayed with another opcode");
+    send_half(curr, 1);
+    send_half(curr, 0);
+    wait_quiet();
+  endtask
+
+  // victim buffer wait, also with the release in the allocation cycle
+  task automatic test_vb_wait();
+    int a;
+    int b;
+    int c;
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 1, 3, pick_addr(20), 0, 20, a);
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 1, 7, pick_addr(21), 1, 21, b);
+    check_not_issued(a, 40);
+    if (model[a].issued || model[b].issued) fail("tracker issued while its victim entry was live");
+    release_req  = 1'b1;
+    release_next = 4'd2;
+    tick(20);
+    if (model[a].issued) fail("tracker woken by the release of another entry");
+    release_req  = 1'b1;
+    release_next = 4'd3;
+    wait_issued(a);
+    if (model[b].issued) fail("tracker woken by the release of another entry");
+
+    // release in the same cycle as the allocation
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 1, 9, pick_addr(22), 2, 22, c, 1);
+    wait_issued(c, 100);
+
+    release_req  = 1'b1;
+    release_next = 4'd7;
+    wait_issued(b);
+    send_go(a, MesiS);
+    send_half(a, 0);
+    send_half(a, 1);
+    send_go(b, MesiM);
+    send_half(b, 0);
+    send_half(b, 1);
+    send_go(c, MesiI);
+    send_half(c, 0);
+    send_half(c, 1);
+    wait_quiet();
+  endtask
+
+  // park makes a completion urgent and first in line
+  task automatic test_park();
+    int x;
+    int y;
+    int z;
+    op_hold = 1'b1;
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(30), 0, 30, x);
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(31), 1, 31, y);
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(32), 2, 32, z);
+    wait_issued(x);
+    wait_issued(y);
+    wait_issued(z);
+    send_go(x, MesiS);
+    send_half(x, 0);
+    send_half(x, 1);
+    tick(30);
+    send_go(z, MesiS);
+    send_half(z, 0);
+    send_half(z, 1);
+    tick(30);
+    send_go(y, MesiS);
+    tick(10);
+    park_req  = 1'b1;
+    park_next = trk_idx_t'(y);
+    tick(2);
+    send_half(y, 0);
+    send_half(y, 1);
+    tick(30);
+    op_log.delete();
+    op_hold = 1'b0;
+    wait_quiet();
+    if (op_log.size() != 3) fail($sformatf("%0d ops granted, expected 3", op_log.size()));
+    else if (op_log[1].idx != trk_idx_t'(y) || !op_log[1].urgent)
+      fail($sformatf(
+           "second op was tracker %0d urgent %0d, expected parked tracker %0d urgent",
+           op_log[1].idx,
+           op_log[1].urgent,
+           y
+           ));
+  endtask
+
+  // write resend after GO and written halves, one per slice, parked first
+  task automatic test_resend();
+    int w1;
+    int w2;
+    int w3;
+    int w4;
+    resend_log.delete();
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, pick_addr(40), 0, 40, w1);
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, pick_addr(41), 1, 41, w2);
+    wait_issued(w1);
+    wait_issued(w2);
+
+    // GO and one half written: no resend yet
+    fill_done_max = 0;
+    send_go(w1, MesiE);
+    send_half(w1, 0);
+    tick(30);
+    if (model[w1].resend_seen) fail("resend requested before the second half was written");
+    send_half(w1, 1);
+    tick(40);
+    if (!model[w1].resend_seen) fail("resend not requested after GO and both halves were written");
+
+    // second writer waits for the first completion to retire
+    resend_hold = 1'b1;
+    send_go(w2, MesiM);
+    send_half(w2, 1);
+    send_half(w2, 0);
+    tick(40);
+    resend_hold = 1'b0;
+    wait_free(w1);
+    wait_free(w2);
+
+    // RdOwnNoData: resend right after GO
+    do_alloc(D2hRdOwnNoData, 1, 1, 0, -1, 0, 0, pick_addr(42), 2, 42, w3);
+    wait_issued(w3);
+    send_go(w3, MesiE);
+    wait_free(w3);
+
+    // two writers due together, the parked one is served first
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, pick_addr(43), 0, 43, w1);
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, pick_addr(44), 3, 44, w4);
+    wait_issued(w1);
+    wait_issued(w4);
+    fill_done_max  = 0;
+    fill_done_hold = 1'b1;
+    send_go(w1, MesiE);
+    send_go(w4, MesiE);
+    tick(10);
+    park_req  = 1'b1;
+    park_next = trk_idx_t'(w4);
+    tick(2);
+    send_half(w1, 0, 0);
+    send_half(w4, 0, 1);
+    send_half(w1, 1, 0);
+    send_half(w4, 1, 1);
+    tick(30);
+    if (fill_pending.size() != 4)
+      fail($sformatf("%0d fills taken, expected 4", fill_pending.size()));
+
+    // both writers see their last half written in the same cycle
+    foreach (fill_pending[k]) fill_pending[k].due = cycle + fill_pending[k].half;
+    fill_pending.sort() with (item.due);
+    resend_log.delete();
+    fill_done_hold = 1'b0;
+    wait_quiet();
+    if (resend_log.size() != 2 || resend_log[0] != w4)
+      fail($sformatf("resend order %p, expected parked tracker %0d first", resend_log, w4));
+    fill_done_max = 6;
+  endtask
+
+  // flush range match of live trackers that install a line
+  task automatic test_inrange();
+    int         a;
+    int         b;
+    line_addr_t la = pick_addr(50);
+    line_addr_t lb;
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, la, 0, 50, a);
+    lb = la + 64;
+    do_alloc(D2hRdCurr, 0, 0, 0, -1, 0, 0, lb, 1, 51, b);
+    flush.active = 1'b1;
+    flush.all    = 1'b0;
+    flush.base   = la;
+    flush.limit  = la;
+    tick(4);
+    if (!inrange) fail("inrange_live_o low with a live tracker at the range base");
+    flush.base  = la + 1;
+    flush.limit = la + 1;
+    tick(4);
+    if (inrange) fail("inrange_live_o high with no live tracker in range");
+    flush.base  = lb;
+    flush.limit = lb;
+    tick(4);
+    if (inrange) fail("inrange_live_o high for a RdCurr tracker only");
+    flush.base  = la - 1;
+    flush.limit = la + 1;
+    tick(4);
+    if (!inrange) fail("inrange_live_o low with a live tracker inside the range");
+    flush.all = 1'b1;
+    tick(4);
+    if (!inrange) fail("inrange_live_o low for flush-all with a live tracker");
+    flush.active = 1'b0;
+    tick(4);
+    if (inrange) fail("inrange_live_o high without an active flush");
+    flush = '0;
+    wait_issued(a);
+    wait_issued(b);
+    send_go(a, MesiS);
+    send_half(a, 0);
+    send_half(a, 1);
+    send_half(b, 0);
+    send_half(b, 1);
+    wait_quiet();
+  endtask
+
+  // one D2H request, one GO and two halves per cycle
+  task automatic test_rate();
+    int     idx   [$];
+    longint start;
+    int     n;
+    req_ready_pct    = 0;
+    fill_ready_pct   = 100;
+    rb_ready_pct     = 100;
+    resend_ready_pct = 100;
+    op_ready_pct     = 100;
+    for (int k = 0; k < TrkPerBank; k++) begin
+      int t;
+      do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(k), k % NumPorts, k, t);
+      idx.push_back(t);
+    end
+    start         = cycle;
+    req_ready_pct = 100;
+    foreach (idx[k]) wait_issued(idx[k]);
+    if (cycle - start > TrkPerBank + 8)
+      fail($sformatf("64 D2H requests took %0d cycles", cycle - start));
+
+    start = cycle;
+    foreach (idx[k]) begin
+      send_go(idx[k], MesiS);
+      send_half(idx[k], 0, 0);
+      send_half(idx[k], 1, 1);
+    end
+    n = 0;
+    while (rsp_queue.size() > 0 || data_queue[0].size() > 0 || data_queue[1].size() > 0) begin
+      tick();
+      if (++n > 1000) break;
+    end
+    if (cycle - start > TrkPerBank + 8)
+      fail($sformatf("64 GOs and 128 halves took %0d cycles", cycle - start));
+    wait_quiet();
+    check_live_count("after rate");
+  endtask
+
+  // reset in mid-traffic, then an allocation and a GO in the first cycle
+  task automatic test_reset();
+    int idx[$];
+    int t;
+    for (int k = 0; k < 24; k++) begin
+      do_alloc((k % 3 == 0) ? D2hRdOwn : D2hRdShared, k % 3 == 0, 1, 0, -1, k % 5 == 0,
+               k % NumVictims, pick_addr(k), k % NumPorts, k, t);
+      idx.push_back(t);
+    end
+    tick(10);
+    foreach (idx[k])
+      if (k % 2 == 0) begin
+        send_go(idx[k], model[idx[k]].a.write ? MesiE : MesiS);
+        send_half(idx[k], 0);
+      end
+    tick(6);
+
+    // asynchronous assertion between edges
+    #1;
+    rst_n = 1'b0;
+    reset_model();
+    tick(4);
+    if (live_count != 0) fail($sformatf("live_count_o %0d in reset", live_count));
+
+    // release just after a rising edge, so the next edge is the first one
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    send_go(7, MesiS);
+    alloc_next         = '0;
+    alloc_next.opcode  = D2hRdShared;
+    alloc_next.issue   = 1'b1;
+    alloc_next.addr    = pick_addr(99);
+    alloc_next.has_way = 1'b1;
+    alloc_next.buf_idx = 6'd9;
+    alloc_req          = 1'b1;
+    tick(20);
+    if (alloc_req) fail("no free tracker offered after reset");
+    t = alloc_done_idx;
+    if (live_count != 1)
+      fail($sformatf("live_count_o %0d after reset and one allocation", live_count));
+    wait_issued(t);
+    send_go(t, MesiS);
+    send_half(t, 1);
+    send_half(t, 0);
+    wait_quiet();
+    check_live_count("after reset");
+  endtask
+
+  // random mix with backpressure everywhere
+  task automatic test_random();
+    req_ready_pct    = 40;
+    fill_ready_pct   = 50;
+    rb_ready_pct     = 50;
+    resend_ready_pct = 50;
+    op_ready_pct     = 40;
+    fill_done_max    = 8;
+    test_interleave();
+    test_chain();
+    test_resend();
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "orders";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    verbose            = $test$plusargs("VERBOSE");
+
+    errors             = 0;
+    cycle              = 0;
+    last_progress      = 0;
+    released_at        = 0;
+    req_ready_pct      = 80;
+    fill_ready_pct     = 80;
+    rb_ready_pct       = 80;
+    resend_ready_pct   = 80;
+    op_ready_pct       = 80;
+    fill_done_max      = 6;
+    op_hold            = 0;
+    resend_hold        = 0;
+    fill_done_hold     = 0;
+    alloc_req          = 0;
+    release_with_alloc = 0;
+    release_req        = 0;
+    park_req           = 0;
+    query_override     = 0;
+    flush              = '0;
+    for (int i = 0; i < TrkPerBank; i++) begin
+      model[i].live = 0;
+      model[i].succ = -1;
+      model[i].plan = PlanIssue;
+    end
+
+    rst_n = 1'b0;
+    tick(5);
+    rst_n = 1'b1;
+    tick(2);
+
+    case (test_name)
+      "orders":       test_orders();
+      "interleave":   test_interleave();
+      "full":         test_full();
+      "errors":       test_errors();
+      "chain":        test_chain();
+      "chain_rdcurr": test_chain_rdcurr();
+      "vb_wait":      test_vb_wait();
+      "park":         test_park();
+      "resend":       test_resend();
+      "inrange":      test_inrange();
+      "rate":         test_rate();
+      "reset":        test_reset();
+      "random":       test_random();
+      default:        fail({"unknown test ", test_name});
+    endcase
+
+    tick(10);
+    if (err_expected.size() != 0)
+      fail($sformatf("%0d expected errors not reported", err_expected.size()));
+    for (int i = 0; i < TrkPerBank; i++)
+    if (issue_count[i] > 1) fail($sformatf("tracker %0d issued %0d times", i, issue_count[i]));
+    if (errors == 0) $display("PASS trk %s seed %0d cycles %0d", test_name, seed, cycle);
+    else $display("FAIL trk %s seed %0d errors %0d", test_name, seed, errors);
+    $finish;
+  end
+
+  // watchdog
+  always @(negedge clk) begin
+    if (cycle > CycleLimit || (rst_n && cycle - last_progress > IdleLimit && cycle > IdleLimit)) begin
+      $display("FAIL trk %s seed %0d watchdog at cycle %0d", test_name, seed, cycle);
+      $finish;
+    end
+  end
+
+endmodule
