@@ -1,3 +1,14 @@
 `verilator_config
-// Behavioral macro models keep the platform's pin names.
+// Behavioral macro models keep the platform's module and pin names.
 lint_off -rule DECLFILENAME -file "*/rtl/macros/*"
+
+// Assertions disable on the synchronized reset, which Verilator counts as a
+// synchronous use of a net that also resets flops asynchronously.
+lint_off -rule SYNCASYNCNET
+
+// Field helpers take a whole line address and use only their own bits.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/pkg/hwd_pkg.sv"
+
+// The tag array is 672 bits wide on three 256-bit macros, so the top 96
+// read bits of the last macro are unused.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/common/hwd_sram_sp.sv" -match "*rdata_pad*"

@@ -11,6 +11,10 @@ yosys opt_clean
 # latches, combinational loops, conflicting drivers
 yosys check -assert -nolatches
 
-# undriven nets become anyconst cells, so none may appear
+# undriven nets become anyconst cells, so none may appear; the undefined
+# defaults that proc leaves in if/else trees are folded away first
+yosys opt_expr -mux_undef
+yosys opt_muxtree
+yosys opt_clean
 yosys setundef -undriven -anyconst
 yosys select -assert-none t:\$anyconst
