@@ -30,4 +30,269 @@ module hwd_data_array
   output logic                                  commit_loaded_o
 );
 
+  `include "hwd_assert.svh"
+
+  localparam int unsigned NumHalves = LineW / HalfW;
+  localparam int unsigned FillDepth = 4;
+  localparam int unsigned FillWait  = 4;
+
+  typedef struct packed {
+    data_op_e  op;
+    set_t      set;
+    way_t      way;
+    data_dst_e dst;
+    port_t     port;
+    buf_idx_t  buf_idx;
+    sdb_idx_t  sdb_idx;
+    vic_idx_t  vic_idx;
+    line_be_t  be;
+    line_t     data;
+  } d1_op_t;
+
+  // ===========================================================================
+  // Commit register
+  // ===========================================================================
+
+  resend_line_t commit_q;
+  resend_line_t resend_sel;
+  logic         commit_loaded_q;
+  logic         commit_full_q;
+  logic         commit_use;
+
+  always_comb begin
+    resend_sel = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (resend_valid_i[p]) begin
+        resend_sel = resend_sel | resend_i[p];
+      end
+    end
+  end
+
+  assign commit_use = op_valid_i && op_i.use_commit && (op_i.op != DataRead);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_loaded_q <= 1'b0;
+      commit_full_q   <= 1'b0;
+    end else begin
+      commit_loaded_q <= |resend_valid_i;
+      if (|resend_valid_i) begin
+        commit_full_q <= 1'b1;
+      end else if (commit_use) begin
+        commit_full_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|resend_valid_i) begin
+      commit_q <= resend_sel;
+    end
+  end
+
+  assign commit_loaded_o = commit_loaded_q;
+
+  // ===========================================================================
+  // T2 op decode
+  // ===========================================================================
+
+  logic                  op_write;
+  logic                  op_d1;
+  line_t                 op_data;
+  line_be_t              op_be;
+  logic    [NumWays-1:0] op_way_hit;
+
+  assign op_write = op_valid_i && (op_i.op == DataWrite);
+  assign op_d1    = op_valid_i && ((op_i.op == DataRead) || (op_i.op == DataMerge));
+  assign op_data  = op_i.use_commit ? commit_q.data : op_i.data;
+  assign op_be    = op_i.use_commit ? commit_q.be : op_i.be;
+
+  always_comb begin
+    op_way_hit = '0;
+    if (op_valid_i) begin
+      op_way_hit[op_i.way] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // D1 stage
+  // ===========================================================================
+
+  // The commit register is copied into D1 with the op, so a reload right
+  // after the completion op cannot change the line being merged.
+  logic                  d1_valid_q;
+  d1_op_t                d1_op_q;
+  logic                  d1_merge;
+  logic                  d1_read;
+  logic    [NumWays-1:0] wb_way_hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_valid_q <= 1'b0;
+    end else begin
+      d1_valid_q <= op_d1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_d1) begin
+      d1_op_q.op      <= op_i.op;
+      d1_op_q.set     <= op_i.set;
+      d1_op_q.way     <= op_i.way;
+      d1_op_q.dst     <= op_i.dst;
+      d1_op_q.port    <= op_i.port;
+      d1_op_q.buf_idx <= op_i.buf_idx;
+      d1_op_q.sdb_idx <= op_i.sdb_idx;
+      d1_op_q.vic_idx <= op_i.vic_idx;
+    end
+    if (op_d1 && (op_i.op == DataMerge)) begin
+      d1_op_q.be   <= op_be;
+      d1_op_q.data <= op_data;
+    end
+  end
+
+  assign d1_merge = d1_valid_q && (d1_op_q.op == DataMerge);
+  assign d1_read  = d1_valid_q && (d1_op_q.op == DataRead) && (d1_op_q.dst != DstNone);
+
+  always_comb begin
+    wb_way_hit = '0;
+    if (d1_merge) begin
+      wb_way_hit[d1_op_q.way] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Fill queue
+  // ===========================================================================
+
+  logic       [NumDataLanes-1:0] fill_write;
+  fill_half_t [NumDataLanes-1:0] fill_half;
+
+  hwd_fill_queue #(
+    .Depth     (FillDepth),
+    .StallWait (FillWait)
+  ) u_fill (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .fill_valid_i  (fill_valid_i),
+    .fill_ready_o  (fill_ready_o),
+    .fill_i        (fill_i),
+    .busy_i        (op_way_hit | wb_way_hit),
+    .write_valid_o (fill_write),
+    .write_o       (fill_half),
+    .done_valid_o  (fill_done_valid_o),
+    .done_o        (fill_done_o),
+    .stall_o       (fill_stall_o)
+  );
+
+  // ===========================================================================
+  // Macros
+  // ===========================================================================
+
+  half_t [NumWays-1:0][NumHalves-1:0] mac_rdata;
+  line_t                              rd_line;
+  line_t                              merged;
+
+  for (genvar w = 0; w < NumWays; w++) begin : g_way
+    for (genvar h = 0; h < NumHalves; h++) begin : g_half
+      logic  ce;
+      logic  we;
+      set_t  addr;
+      half_t wdata;
+
+      // pipeline op, merge write-back, then fill lanes
+      always_comb begin
+        ce    = 1'b0;
+        we    = 1'b0;
+        addr  = op_i.set;
+        wdata = op_data[h*HalfW+:HalfW];
+        if (op_way_hit[w]) begin
+          ce = 1'b1;
+          we = op_write;
+        end else if (wb_way_hit[w]) begin
+          ce    = 1'b1;
+          we    = 1'b1;
+          addr  = d1_op_q.set;
+          wdata = merged[h*HalfW+:HalfW];
+        end else begin
+          for (int l = NumDataLanes - 1; l >= 0; l--) begin
+            if (fill_write[l] && fill_half[l].way == way_t'(w) && fill_half[l].half == 1'(h)) begin
+              ce    = 1'b1;
+              we    = 1'b1;
+              addr  = fill_half[l].set;
+              wdata = fill_half[l].data;
+            end
+          end
+        end
+      end
+
+      hwd_sram_sp #(
+        .Depth (NumSets),
+        .Width (HalfW)
+      ) u_sram (
+        .clk_i   (clk_i),
+        .ce_i    (ce),
+        .we_i    (we),
+        .addr_i  (addr),
+        .wdata_i (wdata),
+        .rdata_o (mac_rdata[w][h])
+      );
+    end
+  end
+
+  // ===========================================================================
+  // Way select and merge
+  // ===========================================================================
+
+  assign rd_line = mac_rdata[d1_op_q.way];
+
+  always_comb begin
+    for (int i = 0; i < LineBytes; i++) begin
+      merged[i*8+:8] = d1_op_q.be[i] ? d1_op_q.data[i*8+:8] : rd_line[i*8+:8];
+    end
+  end
+
+  // ===========================================================================
+  // D2 line out
+  // ===========================================================================
+
+  logic      out_valid_q;
+  data_out_t out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= d1_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d1_read) begin
+      out_q.dst     <= d1_op_q.dst;
+      out_q.port    <= d1_op_q.port;
+      out_q.buf_idx <= d1_op_q.buf_idx;
+      out_q.sdb_idx <= d1_op_q.sdb_idx;
+      out_q.vic_idx <= d1_op_q.vic_idx;
+      out_q.data    <= rd_line;
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_o       = out_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HWD_ASSERT(a_bank_id, BankId < NumBanks, clk_i, rst_ni)
+  `HWD_ASSERT_KNOWN(a_op_valid_known, op_valid_i, clk_i, rst_ni)
+  `HWD_ASSERT_KNOWN(a_op_known, op_valid_i ? op_i.op : DataRead, clk_i, rst_ni)
+  `HWD_ASSERT(a_op_legal, op_valid_i |-> op_i.op != 2'd3, clk_i, rst_ni)
+  `HWD_ASSERT(a_merge_wb_free, op_valid_i && d1_merge |-> op_i.way != d1_op_q.way, clk_i,
+              rst_ni)
+  `HWD_ASSERT_ONEHOT0(a_resend_onehot, resend_valid_i, clk_i, rst_ni)
+  `HWD_ASSERT(a_commit_loaded_before_use, commit_use |-> commit_full_q, clk_i, rst_ni)
+  `HWD_ASSERT(a_out_has_dst, out_valid_o |-> out_o.dst != DstNone, clk_i, rst_ni)
+
 endmodule

@@ -1,0 +1,168 @@
+// =============================================================================
+// hwd_fill_queue.sv : per-bank queue of fill halves
+// =============================================================================
+
+module hwd_fill_queue
+  import hwd_pkg::*;
+#(
+  parameter int unsigned Depth     = 4,
+  parameter int unsigned StallWait = 4
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+
+  // halves from the tracker slice
+  input  logic       [NumDataLanes-1:0]       fill_valid_i,
+  output logic       [NumDataLanes-1:0]       fill_ready_o,
+  input  fill_half_t [NumDataLanes-1:0]       fill_i,
+
+  // macro writes
+  input  logic       [NumWays-1:0]            busy_i,
+  output logic       [NumDataLanes-1:0]       write_valid_o,
+  output fill_half_t [NumDataLanes-1:0]       write_o,
+
+  // written halves and stall request
+  output logic       [NumDataLanes-1:0]       done_valid_o,
+  output fill_done_t [NumDataLanes-1:0]       done_o,
+  output logic                                stall_o
+);
+
+  `include "hwd_assert.svh"
+
+  localparam int unsigned AgeW     = 3;
+  localparam int unsigned CountW   = $clog2(Depth + 1);
+  localparam logic [AgeW-1:0] AgeMax  = '1;
+  localparam logic [AgeW-1:0] AgeStall = AgeW'(StallWait);
+
+  logic       [NumDataLanes-1:0]             head_valid;
+  fill_half_t [NumDataLanes-1:0]             head;
+  logic       [NumDataLanes-1:0]             head_free;
+  logic       [NumDataLanes-1:0]             write;
+  logic       [NumDataLanes-1:0][AgeW-1:0]   age_q;
+  logic       [NumDataLanes-1:0][AgeW-1:0]   age_d;
+  logic       [NumDataLanes-1:0]             done_valid_q;
+  fill_done_t [NumDataLanes-1:0]             done_q;
+  logic                                      stall_q;
+
+  // ===========================================================================
+  // Lane queues
+  // ===========================================================================
+
+  for (genvar l = 0; l < NumDataLanes; l++) begin : g_lane
+    logic [CountW-1:0] count;
+
+    hwd_fifo #(
+      .Depth (Depth),
+      .T     (fill_half_t)
+    ) u_fifo (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (fill_valid_i[l]),
+      .push_ready_o (fill_ready_o[l]),
+      .push_i       (fill_i[l]),
+      .pop_valid_o  (head_valid[l]),
+      .pop_ready_i  (write[l]),
+      .pop_o        (head[l]),
+      .count_o      (count)
+    );
+
+    `HWD_ASSERT_STABLE(a_fill_in_held, fill_valid_i[l], fill_ready_o[l], fill_i[l], clk_i, rst_ni)
+    `HWD_ASSERT(a_fill_count, count <= CountW'(Depth), clk_i, rst_ni)
+  end
+
+  // ===========================================================================
+  // Write selection
+  // ===========================================================================
+
+  // Two heads on the same macro: the one that has waited longer goes first,
+  // the lower lane on a tie.
+  always_comb begin
+    for (int l = 0; l < NumDataLanes; l++) begin
+      head_free[l] = head_valid[l] && !busy_i[head[l].way];
+    end
+
+    for (int l = 0; l < NumDataLanes; l++) begin
+      write[l] = head_free[l];
+      for (int k = 0; k < NumDataLanes; k++) begin
+        if (k != l && head_free[k] && head[k].way == head[l].way &&
+            head[k].half == head[l].half &&
+            ((age_q[k] > age_q[l]) || (age_q[k] == age_q[l] && k < l))) begin
+          write[l] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign write_valid_o = write;
+  assign write_o       = head;
+
+  // ===========================================================================
+  // Head age and stall
+  // ===========================================================================
+
+  always_comb begin
+    for (int l = 0; l < NumDataLanes; l++) begin
+      if (!head_valid[l] || write[l]) begin
+        age_d[l] = '0;
+      end else if (age_q[l] != AgeMax) begin
+        age_d[l] = age_q[l] + 1'b1;
+      end else begin
+        age_d[l] = age_q[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q   <= '0;
+      stall_q <= 1'b0;
+    end else begin
+      age_q   <= age_d;
+      stall_q <= 1'b0;
+      for (int l = 0; l < NumDataLanes; l++) begin
+        if (age_d[l] >= AgeStall) begin
+          stall_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign stall_o = stall_q;
+
+  // ===========================================================================
+  // Written halves
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= '0;
+    end else begin
+      done_valid_q <= write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < NumDataLanes; l++) begin
+      if (write[l]) begin
+        done_q[l].trk  <= head[l].trk;
+        done_q[l].half <= head[l].half;
+      end
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_o       = done_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HWD_ASSERT(a_stall_wait_range, StallWait > 0 && StallWait <= 32'(AgeMax), clk_i, rst_ni)
+  `HWD_ASSERT(a_write_free, (write & ~head_valid) == '0, clk_i, rst_ni)
+  `HWD_ASSERT(a_lane_macro_unique,
+              !(write[0] && write[1] && head[0].way == head[1].way &&
+                head[0].half == head[1].half),
+              clk_i, rst_ni)
+  `HWD_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
+
+endmodule
