@@ -67,4 +67,387 @@ module hwd_trk_slice
   output err_evt_t     [ErrPerSlice-1:0]                err_o
 );
 
+  `include "hwd_assert.svh"
+
+  import hwd_trk_pkg::*;
+
+  // ===========================================================================
+  // Tracker table
+  // ===========================================================================
+
+  trk_ctl_t      [  TrkPerBank-1:0] ctl_q;
+  trk_ctl_t      [  TrkPerBank-1:0] ctl_d;
+  trk_rec_t      [  TrkPerBank-1:0] rec_q;
+  logic          [  TrkPerBank-1:0] live_vec;
+  logic          [  TrkPerBank-1:0] inrange_vec;
+
+  trk_go_evt_t                      go_evt;
+  trk_half_evt_t [NumDataLanes-1:0] seen_evt;
+  trk_half_evt_t [NumDataLanes-1:0] rcv_evt;
+  logic                             issue_fire;
+  trk_idx_t                         issue_idx;
+  logic                             op_fire;
+  trk_resend_e                      rs_state;
+  trk_idx_t                         rs_idx;
+
+  trk_idx_t                         append_tail;
+  logic                             retire_succ_valid;
+  trk_idx_t                         retire_succ;
+  trk_idx_t                         retire_tail;
+  logic                             alloc_released;
+
+  // flush range scan
+  logic                             active_q;
+  logic                             flush_start;
+  trk_idx_t                         scan_ptr_q;
+  logic          [     TrkIdxW:0]   scan_count_q;
+  logic                             scan_live;
+  logic                             scan_has_way;
+  line_addr_t                       scan_addr;
+  logic                             scan_inrange;
+  logic                             alloc_inrange;
+
+  function automatic logic flush_covers(logic all, line_addr_t base, line_addr_t limit,
+                                        line_addr_t addr);
+    return all || ((addr >= base) && (addr <= limit));
+  endfunction
+
+  assign op_fire           = op_valid_o && op_ready_i;
+  assign append_tail       = ctl_q[alloc_i.head].tail;
+  assign retire_succ_valid = ctl_q[retire_idx_i].succ_valid;
+  assign retire_succ       = ctl_q[retire_idx_i].succ;
+  assign retire_tail       = ctl_q[retire_idx_i].tail;
+  assign alloc_released    = vb_release_valid_i && (vb_release_idx_i == alloc_i.vb_idx);
+
+  assign flush_start   = flush_i.active && !active_q;
+  assign scan_live     = (ctl_q[scan_ptr_q].state != TrkFree);
+  assign scan_has_way  = rec_q[scan_ptr_q].has_way;
+  assign scan_addr     = rec_q[scan_ptr_q].addr;
+  assign scan_inrange  = scan_live && scan_has_way &&
+                         flush_covers(flush_i.all, flush_i.base, flush_i.limit, scan_addr);
+  assign alloc_inrange = alloc_i.has_way &&
+                         flush_covers(flush_i.all, flush_i.base, flush_i.limit, alloc_i.addr);
+
+  // next state of every entry
+  always_comb begin
+    ctl_d = ctl_q;
+
+    for (int i = 0; i < TrkPerBank; i++) begin
+      trk_idx_t me;
+      me = trk_idx_t'(i);
+
+      // request sent
+      if (issue_fire && (issue_idx == me)) begin
+        ctl_d[i].state  = TrkIssued;
+        ctl_d[i].issued = 1'b1;
+      end
+
+      // GO and halves
+      if (go_evt.valid && (go_evt.idx == me)) begin
+        ctl_d[i].got_go   = 1'b1;
+        ctl_d[i].go_state = go_evt.state;
+        ctl_d[i].go_err   = go_evt.err;
+      end
+      for (int l = 0; l < NumDataLanes; l++) begin
+        if (seen_evt[l].valid && (seen_evt[l].idx == me)) begin
+          ctl_d[i].seen[seen_evt[l].half] = 1'b1;
+        end
+        if (rcv_evt[l].valid && (rcv_evt[l].idx == me)) begin
+          ctl_d[i].rcv[rcv_evt[l].half] = 1'b1;
+        end
+        if (fill_done_valid_i[l] && (fill_done_i[l].trk == me)) begin
+          ctl_d[i].wr[fill_done_i[l].half] = 1'b1;
+        end
+      end
+
+      // owned write waits for its resend
+      if ((ctl_q[i].state == TrkIssued) && rec_q[i].write && ctl_q[i].got_go &&
+          trk_halves_done(ctl_q[i].rcv, ctl_q[i].wr, rec_q[i].has_way, rec_q[i].opcode)) begin
+        ctl_d[i].state = TrkCommit;
+      end
+
+      // A replay in flight also waits in TrkComplete, for its replay result
+      // or, as a read hit, for its retire.
+      if (op_fire && (op_o.idx == me)) begin
+        ctl_d[i].state = TrkComplete;
+      end
+
+      // replay outcome
+      if (replay_valid_i && (replay_i.idx == me)) begin
+        if (replay_i.outcome == ReplayOwned) begin
+          ctl_d[i].state    = TrkCommit;
+          ctl_d[i].got_go   = 1'b1;
+          ctl_d[i].go_state = MesiM;
+          ctl_d[i].go_err   = 1'b0;
+        end else begin
+          ctl_d[i].state = TrkReady;
+        end
+      end
+
+      if (park_valid_i && (park_idx_i == me)) begin
+        ctl_d[i].parked = 1'b1;
+      end
+
+      // victim entry released
+      if ((ctl_q[i].state == TrkVbWait) && vb_release_valid_i &&
+          (rec_q[i].vb_idx == vb_release_idx_i)) begin
+        ctl_d[i].state = TrkReady;
+      end
+
+      // successor becomes the head
+      if (retire_valid_i && retire_succ_valid && (retire_succ == me)) begin
+        ctl_d[i].state = TrkReplay;
+        ctl_d[i].tail  = retire_tail;
+      end
+
+      // chain append
+      if (alloc_valid_i && alloc_i.chained) begin
+        if (append_tail == me) begin
+          ctl_d[i].succ_valid = 1'b1;
+          ctl_d[i].succ       = alloc_i.idx;
+        end
+        if (alloc_i.head == me) begin
+          ctl_d[i].tail = alloc_i.idx;
+        end
+      end
+
+      // flush range refresh
+      if (flush_i.active && (scan_ptr_q == me)) begin
+        ctl_d[i].inrange = scan_inrange;
+      end
+
+      // retire and allocate
+      if (retire_valid_i && (retire_idx_i == me)) begin
+        ctl_d[i] = '0;
+      end
+      if (alloc_valid_i && (alloc_i.idx == me)) begin
+        ctl_d[i]         = '0;
+        ctl_d[i].tail    = alloc_i.idx;
+        ctl_d[i].inrange = alloc_inrange;
+        if (alloc_i.chained) begin
+          ctl_d[i].state = TrkChained;
+        end else if (alloc_i.vb_wait && !alloc_released) begin
+          ctl_d[i].state = TrkVbWait;
+        end else begin
+          ctl_d[i].state = TrkReady;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_q <= '0;
+    end else begin
+      ctl_q <= ctl_d;
+    end
+  end
+
+  // request record
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < TrkPerBank; i++) begin
+      if (alloc_valid_i && (alloc_i.idx == trk_idx_t'(i))) begin
+        rec_q[i].opcode  <= alloc_i.opcode;
+        rec_q[i].addr    <= alloc_i.addr;
+        rec_q[i].has_way <= alloc_i.has_way;
+        rec_q[i].way     <= alloc_i.way;
+        rec_q[i].write   <= alloc_i.write;
+        rec_q[i].full    <= alloc_i.full;
+        rec_q[i].port    <= alloc_i.port;
+        rec_q[i].buf_idx <= alloc_i.buf_idx;
+        rec_q[i].vb_idx  <= alloc_i.vb_idx;
+      end else if (replay_valid_i && (replay_i.idx == trk_idx_t'(i))) begin
+        // An owned replay completes like an ownership read that got GO-M.
+        if (replay_i.outcome == ReplayOwned) begin
+          rec_q[i].opcode <= rec_q[i].full ? D2hRdOwnNoData : D2hRdOwn;
+        end else begin
+          rec_q[i].opcode <= replay_i.opcode;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // GO and data
+  // ===========================================================================
+
+  hwd_trk_rx #(
+    .BankId (BankId)
+  ) u_rx (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .ctl_i            (ctl_q),
+    .rec_i            (rec_q),
+    .go_o             (go_evt),
+    .seen_o           (seen_evt),
+    .rcv_o            (rcv_evt),
+    .h2d_rsp_valid_i  (h2d_rsp_valid_i),
+    .h2d_rsp_ready_o  (h2d_rsp_ready_o),
+    .h2d_rsp_i        (h2d_rsp_i),
+    .h2d_data_valid_i (h2d_data_valid_i),
+    .h2d_data_ready_o (h2d_data_ready_o),
+    .h2d_data_i       (h2d_data_i),
+    .fill_valid_o     (fill_valid_o),
+    .fill_ready_i     (fill_ready_i),
+    .fill_o           (fill_o),
+    .rb_fill_valid_o  (rb_fill_valid_o),
+    .rb_fill_o        (rb_fill_o),
+    .rb_fill_ready_i  (rb_fill_ready_i),
+    .err_o            (err_o)
+  );
+
+  // ===========================================================================
+  // Picks
+  // ===========================================================================
+
+  hwd_trk_sched #(
+    .BankId (BankId)
+  ) u_sched (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ctl_i           (ctl_q),
+    .rec_i           (rec_q),
+    .free_valid_o    (free_valid_o),
+    .free_idx_o      (free_idx_o),
+    .alloc_valid_i   (alloc_valid_i),
+    .d2h_req_valid_o (d2h_req_valid_o),
+    .d2h_req_ready_i (d2h_req_ready_i),
+    .d2h_req_o       (d2h_req_o),
+    .issue_fire_o    (issue_fire),
+    .issue_idx_o     (issue_idx),
+    .op_valid_o      (op_valid_o),
+    .op_ready_i      (op_ready_i),
+    .op_o            (op_o),
+    .resend_valid_o  (resend_valid_o),
+    .resend_idx_o    (resend_idx_o),
+    .resend_ready_i  (resend_ready_i),
+    .commit_loaded_i (commit_loaded_i),
+    .retire_valid_i  (retire_valid_i),
+    .retire_idx_i    (retire_idx_i),
+    .rs_state_o      (rs_state),
+    .rs_idx_o        (rs_idx)
+  );
+
+  // ===========================================================================
+  // Head lookup
+  // ===========================================================================
+
+  assign status_o.live       = (ctl_q[query_idx_i].state != TrkFree);
+  assign status_o.owned      = ctl_q[query_idx_i].got_go;
+  assign status_o.succ_valid = ctl_q[query_idx_i].succ_valid;
+  assign status_o.succ       = ctl_q[query_idx_i].succ;
+
+  // ===========================================================================
+  // Flush range and occupancy
+  // ===========================================================================
+
+  logic             inrange_q;
+  logic [TrkIdxW:0] live_count_q;
+
+  for (genvar i = 0; i < TrkPerBank; i++) begin : g_vec
+    assign live_vec[i]    = (ctl_q[i].state != TrkFree);
+    assign inrange_vec[i] = ctl_q[i].inrange;
+  end
+
+  // Flags are stale for a new range until every entry has been scanned once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= 1'b0;
+      scan_ptr_q   <= '0;
+      scan_count_q <= '0;
+      inrange_q    <= 1'b0;
+    end else begin
+      active_q  <= flush_i.active;
+      inrange_q <= flush_i.active &&
+                   (flush_start || (scan_count_q != (TrkIdxW + 1)'(TrkPerBank)) ||
+                    (|inrange_vec));
+      if (flush_i.active) begin
+        scan_ptr_q <= scan_ptr_q + 1'b1;
+        if (flush_start) begin
+          scan_count_q <= (TrkIdxW + 1)'(1);
+        end else if (scan_count_q != (TrkIdxW + 1)'(TrkPerBank)) begin
+          scan_count_q <= scan_count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_count_q <= '0;
+    end else begin
+      live_count_q <= live_count_q + (TrkIdxW + 1)'(alloc_valid_i) -
+                      (TrkIdxW + 1)'(retire_valid_i);
+    end
+  end
+
+  assign inrange_live_o = inrange_q;
+  assign live_count_o   = live_count_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HWD_ASSERT_ONEHOT0(a_trk_t2_one_event,
+                      {alloc_valid_i, retire_valid_i, replay_valid_i, park_valid_i}, clk_i, rst_ni)
+  `HWD_ASSERT_KNOWN(a_trk_t2_known,
+                    {alloc_valid_i, retire_valid_i, replay_valid_i, park_valid_i, op_ready_i},
+                    clk_i, rst_ni)
+
+  // allocation
+  `HWD_ASSERT(a_trk_alloc_free, alloc_valid_i |-> free_valid_o && (alloc_i.idx == free_idx_o) &&
+              (ctl_q[alloc_i.idx].state == TrkFree), clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_alloc_issue, alloc_valid_i |-> alloc_i.issue != alloc_i.chained,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_alloc_head_live, alloc_valid_i && alloc_i.chained |->
+              (ctl_q[alloc_i.head].state != TrkFree) && (ctl_q[alloc_i.head].state != TrkChained),
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_alloc_way, alloc_valid_i && (alloc_i.write || alloc_i.chained) |->
+              alloc_i.has_way, clk_i, rst_ni)
+
+  // pipeline results name a tracker with its op in flight
+  `HWD_ASSERT(a_trk_retire_live, retire_valid_i |-> ctl_q[retire_idx_i].state == TrkComplete,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_replay_live, replay_valid_i |-> ctl_q[replay_i.idx].state == TrkComplete,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_replay_owned_write, replay_valid_i && (replay_i.outcome == ReplayOwned) |->
+              rec_q[replay_i.idx].write, clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_park_owned, park_valid_i |-> (ctl_q[park_idx_i].state != TrkFree) &&
+              ctl_q[park_idx_i].got_go, clk_i, rst_ni)
+
+  // GO and halves counted once
+  for (genvar l = 0; l < NumDataLanes; l++) begin : g_half_assert
+    `HWD_ASSERT(a_trk_rcv_once, rcv_evt[l].valid |->
+                ctl_q[rcv_evt[l].idx].seen[rcv_evt[l].half] &&
+                !ctl_q[rcv_evt[l].idx].rcv[rcv_evt[l].half], clk_i, rst_ni)
+    `HWD_ASSERT(a_trk_written_once, fill_done_valid_i[l] |->
+                ctl_q[fill_done_i[l].trk].seen[fill_done_i[l].half] &&
+                !ctl_q[fill_done_i[l].trk].wr[fill_done_i[l].half] &&
+                rec_q[fill_done_i[l].trk].has_way, clk_i, rst_ni)
+  end
+  `HWD_ASSERT(a_trk_go_once, go_evt.valid |-> !ctl_q[go_evt.idx].got_go, clk_i, rst_ni)
+
+  // chains
+  for (genvar i = 0; i < TrkPerBank; i++) begin : g_chain_assert
+    `HWD_ASSERT(a_trk_succ_chained, live_vec[i] && ctl_q[i].succ_valid |->
+                (ctl_q[i].succ != trk_idx_t'(i)) && (ctl_q[ctl_q[i].succ].state == TrkChained),
+                clk_i, rst_ni)
+    `HWD_ASSERT(a_trk_tail_open, live_vec[i] && (ctl_q[i].state != TrkChained) |->
+                live_vec[ctl_q[i].tail] && !ctl_q[ctl_q[i].tail].succ_valid, clk_i, rst_ni)
+    `HWD_ASSERT(a_trk_free_clean, !live_vec[i] |-> !ctl_q[i].succ_valid && !ctl_q[i].inrange,
+                clk_i, rst_ni)
+  end
+
+  // occupancy
+  `HWD_ASSERT(a_trk_live_count, 32'(live_count_q) == $countones(live_vec), clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_resend_owner, rs_state != RsIdle |-> rec_q[rs_idx].write && live_vec[rs_idx],
+              clk_i, rst_ni)
+  `HWD_ASSERT_KNOWN(a_trk_out_known, {free_valid_o, op_valid_o, d2h_req_valid_o, resend_valid_o,
+                    fill_valid_o, rb_fill_valid_o, inrange_live_o, live_count_o}, clk_i, rst_ni)
+
+  `HWD_COVER(c_trk_chain_wake, retire_valid_i && retire_succ_valid, clk_i, rst_ni)
+  `HWD_COVER(c_trk_vb_same_cycle, alloc_valid_i && alloc_i.vb_wait && alloc_released,
+             clk_i, rst_ni)
+  `HWD_COVER(c_trk_full, live_count_q == (TrkIdxW + 1)'(TrkPerBank), clk_i, rst_ni)
+
 endmodule

@@ -1,0 +1,98 @@
+// =============================================================================
+// hwd_trk_pkg.sv : tracker slice internal types
+// =============================================================================
+
+package hwd_trk_pkg;
+
+  import hwd_pkg::*;
+
+  // ===========================================================================
+  // Resend token, one per slice
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    RsIdle   = 2'd0,
+    RsReq    = 2'd1,
+    RsWait   = 2'd2,
+    RsLoaded = 2'd3
+  } trk_resend_e;
+
+  // ===========================================================================
+  // Tracker entry
+  // ===========================================================================
+
+  // request record, payload only
+  typedef struct packed {
+    d2h_req_op_e opcode;
+    line_addr_t  addr;
+    logic        has_way;
+    way_t        way;
+    logic        write;
+    logic        full;
+    port_t       port;
+    buf_idx_t    buf_idx;
+    vic_idx_t    vb_idx;
+  } trk_rec_t;
+
+  // progress and links, reset
+  typedef struct packed {
+    trk_state_e state;
+    logic       issued;
+    logic       got_go;
+    mesi_e      go_state;
+    logic       go_err;
+    logic [1:0] seen;
+    logic [1:0] rcv;
+    logic [1:0] wr;
+    logic       parked;
+    logic       succ_valid;
+    trk_idx_t   succ;
+    trk_idx_t   tail;
+    logic       inrange;
+  } trk_ctl_t;
+
+  // ===========================================================================
+  // Receive side events
+  // ===========================================================================
+
+  typedef struct packed {
+    logic     valid;
+    trk_idx_t idx;
+    mesi_e    state;
+    logic     err;
+  } trk_go_evt_t;
+
+  typedef struct packed {
+    logic     valid;
+    trk_idx_t idx;
+    logic     half;
+  } trk_half_evt_t;
+
+  // ===========================================================================
+  // Entry predicates
+  // ===========================================================================
+
+  function automatic logic [1:0] trk_halves_expected(d2h_req_op_e opcode);
+    return (opcode == D2hRdOwnNoData) ? 2'b00 : 2'b11;
+  endfunction
+
+  // A half without a way counts as written once the port has taken it.
+  function automatic logic trk_halves_done(logic [1:0] rcv, logic [1:0] wr, logic has_way,
+                                           d2h_req_op_e opcode);
+    logic [1:0] done;
+    done = rcv & (has_way ? wr : 2'b11);
+    return (trk_halves_expected(opcode) & ~done) == 2'b00;
+  endfunction
+
+  function automatic logic trk_go_legal(d2h_req_op_e opcode, mesi_e state);
+    logic legal;
+    case (opcode)
+      D2hRdShared:    legal = (state == MesiS) || (state == MesiI);
+      D2hRdOwn:       legal = (state != MesiS);
+      D2hRdOwnNoData: legal = (state == MesiE) || (state == MesiI);
+      default:        legal = 1'b0;
+    endcase
+    return legal;
+  endfunction
+
+endpackage

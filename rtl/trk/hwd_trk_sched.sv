@@ -1,0 +1,373 @@
+// =============================================================================
+// hwd_trk_sched.sv : tracker picks for D2H, ops and resend
+// =============================================================================
+
+module hwd_trk_sched
+  import hwd_pkg::*;
+  import hwd_trk_pkg::*;
+#(
+  parameter int unsigned BankId = 0
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+
+  // tracker table
+  // verilator lint_off UNUSEDSIGNAL
+  // The whole table is offered, and only the fields needed for the picks are read.
+  input  trk_ctl_t    [TrkPerBank-1:0]        ctl_i,
+  input  trk_rec_t    [TrkPerBank-1:0]        rec_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // free entry
+  output logic                                free_valid_o,
+  output trk_idx_t                            free_idx_o,
+  input  logic                                alloc_valid_i,
+
+  // D2H Request
+  output logic                                d2h_req_valid_o,
+  input  logic                                d2h_req_ready_i,
+  output d2h_req_t                            d2h_req_o,
+  output logic                                issue_fire_o,
+  output trk_idx_t                            issue_idx_o,
+
+  // tracker ops
+  output logic                                op_valid_o,
+  input  logic                                op_ready_i,
+  output trk_op_t                             op_o,
+
+  // write line resend
+  output logic        [  NumPorts-1:0]        resend_valid_o,
+  output buf_idx_t                            resend_idx_o,
+  input  logic        [  NumPorts-1:0]        resend_ready_i,
+  input  logic                                commit_loaded_i,
+  input  logic                                retire_valid_i,
+  input  trk_idx_t                            retire_idx_i,
+  output trk_resend_e                         rs_state_o,
+  output trk_idx_t                            rs_idx_o
+);
+
+  `include "hwd_assert.svh"
+
+  localparam int unsigned BankSelW = CqidW - TrkIdxW;
+
+  // ===========================================================================
+  // Candidate vectors
+  // ===========================================================================
+
+  logic        slot_valid_q;
+  d2h_req_t    slot_q;
+  trk_idx_t    slot_idx_q;
+  logic        op_valid_q;
+  trk_op_t     op_q;
+  trk_resend_e rs_state_q;
+  trk_idx_t    rs_idx_q;
+
+  logic [TrkPerBank-1:0] free_vec;
+  logic [TrkPerBank-1:0] ready_vec;
+  logic [TrkPerBank-1:0] done_vec;
+  logic [TrkPerBank-1:0] urgent_vec;
+  logic [TrkPerBank-1:0] replay_vec;
+  logic [TrkPerBank-1:0] commit_vec;
+
+  always_comb begin
+    for (int i = 0; i < TrkPerBank; i++) begin
+      logic read_done;
+      logic write_done;
+      logic held;
+
+      held = op_valid_q && (op_q.idx == trk_idx_t'(i));
+
+      read_done = (ctl_i[i].state == TrkIssued) && !rec_i[i].write &&
+                  (ctl_i[i].got_go || (rec_i[i].opcode == D2hRdCurr)) &&
+                  trk_halves_done(ctl_i[i].rcv, ctl_i[i].wr, rec_i[i].has_way,
+                                  rec_i[i].opcode);
+      write_done = (ctl_i[i].state == TrkCommit) && (rs_state_q == RsLoaded) &&
+                   (rs_idx_q == trk_idx_t'(i));
+
+      free_vec[i]   = (ctl_i[i].state == TrkFree);
+      ready_vec[i]  = (ctl_i[i].state == TrkReady) &&
+                      !(slot_valid_q && (slot_idx_q == trk_idx_t'(i)));
+      done_vec[i]   = (read_done || write_done) && !held;
+      urgent_vec[i] = done_vec[i] && (ctl_i[i].parked || write_done);
+      replay_vec[i] = (ctl_i[i].state == TrkReplay) && !held;
+      commit_vec[i] = (ctl_i[i].state == TrkCommit);
+    end
+  end
+
+  // ===========================================================================
+  // Free entry
+  // ===========================================================================
+
+  logic                  free_valid_q;
+  trk_idx_t              free_idx_q;
+  logic                  first_valid;
+  trk_idx_t              first_idx;
+  logic                  second_valid;
+  trk_idx_t              second_idx;
+  logic [TrkPerBank-1:0] free_rest;
+
+  // The offered entry is masked out so that an allocation in this cycle can
+  // be followed without waiting for the table update.
+  assign free_rest = free_vec & ~({{(TrkPerBank - 1) {1'b0}}, free_valid_q} << free_idx_q);
+
+  hwd_trk_ffs #(
+    .Width (TrkPerBank)
+  ) u_free_first (
+    .req_i   (free_vec),
+    .valid_o (first_valid),
+    .idx_o   (first_idx)
+  );
+
+  hwd_trk_ffs #(
+    .Width (TrkPerBank)
+  ) u_free_second (
+    .req_i   (free_rest),
+    .valid_o (second_valid),
+    .idx_o   (second_idx)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+      free_idx_q   <= '0;
+    end else if (alloc_valid_i) begin
+      free_valid_q <= second_valid;
+      free_idx_q   <= second_idx;
+    end else begin
+      free_valid_q <= first_valid;
+      free_idx_q   <= first_idx;
+    end
+  end
+
+  assign free_valid_o = free_valid_q;
+  assign free_idx_o   = free_idx_q;
+
+  // ===========================================================================
+  // D2H Request issue
+  // ===========================================================================
+
+  logic                  issue_pick_valid;
+  trk_idx_t              issue_pick_idx;
+  trk_idx_t              issue_ptr_q;
+  logic                  slot_load;
+
+  hwd_trk_rr #(
+    .Width (TrkPerBank)
+  ) u_issue_rr (
+    .req_i   (ready_vec),
+    .start_i (issue_ptr_q),
+    .valid_o (issue_pick_valid),
+    .idx_o   (issue_pick_idx)
+  );
+
+  assign issue_fire_o = slot_valid_q && d2h_req_ready_i;
+  assign issue_idx_o  = slot_idx_q;
+  assign slot_load    = !slot_valid_q || d2h_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= 1'b0;
+      slot_q       <= '0;
+      slot_idx_q   <= '0;
+      issue_ptr_q  <= '0;
+    end else if (slot_load) begin
+      slot_valid_q <= issue_pick_valid;
+      if (issue_pick_valid) begin
+        slot_q.opcode <= rec_i[issue_pick_idx].opcode;
+        slot_q.cqid   <= {BankSelW'(BankId), issue_pick_idx};
+        slot_q.addr   <= rec_i[issue_pick_idx].addr;
+        slot_idx_q    <= issue_pick_idx;
+        issue_ptr_q   <= issue_pick_idx + 1'b1;
+      end
+    end
+  end
+
+  assign d2h_req_valid_o = slot_valid_q;
+  assign d2h_req_o       = slot_q;
+
+  // ===========================================================================
+  // Tracker ops
+  // ===========================================================================
+
+  logic [TrkPerBank-1:0] op_class;
+  logic                  op_pick_valid;
+  trk_idx_t              op_pick_idx;
+  trk_idx_t              op_ptr_q;
+  logic                  op_load;
+  logic                  op_pick_urgent;
+  logic                  op_pick_replay;
+
+  // urgent completions, then completions, then replays
+  always_comb begin
+    op_pick_urgent = |urgent_vec;
+    op_pick_replay = !(|done_vec);
+    if (op_pick_urgent) begin
+      op_class = urgent_vec;
+    end else if (!op_pick_replay) begin
+      op_class = done_vec;
+    end else begin
+      op_class = replay_vec;
+    end
+  end
+
+  hwd_trk_rr #(
+    .Width (TrkPerBank)
+  ) u_op_rr (
+    .req_i   (op_class),
+    .start_i (op_ptr_q),
+    .valid_o (op_pick_valid),
+    .idx_o   (op_pick_idx)
+  );
+
+  assign op_load = !op_valid_q || op_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+      op_q       <= '0;
+      op_ptr_q   <= '0;
+    end else if (op_load) begin
+      op_valid_q <= op_pick_valid;
+      if (op_pick_valid) begin
+        op_q.kind     <= op_pick_replay ? TrkOpReplay : TrkOpComplete;
+        op_q.urgent   <= op_pick_urgent;
+        op_q.idx      <= op_pick_idx;
+        op_q.opcode   <= rec_i[op_pick_idx].opcode;
+        op_q.go_state <= ctl_i[op_pick_idx].go_state;
+        op_q.go_err   <= ctl_i[op_pick_idx].go_err;
+        op_q.addr     <= rec_i[op_pick_idx].addr;
+        op_q.has_way  <= rec_i[op_pick_idx].has_way;
+        op_q.way      <= rec_i[op_pick_idx].way;
+        op_q.write    <= rec_i[op_pick_idx].write;
+        op_q.full     <= rec_i[op_pick_idx].full;
+        op_q.port     <= rec_i[op_pick_idx].port;
+        op_q.buf_idx  <= rec_i[op_pick_idx].buf_idx;
+        op_ptr_q      <= op_pick_idx + 1'b1;
+      end
+    end else if ((op_q.kind == TrkOpComplete) && ctl_i[op_q.idx].parked) begin
+      // A snoop that parks on an offered op raises it in place, because the
+      // op cannot be withdrawn and the snoop must not wait for a regular slot.
+      op_q.urgent <= 1'b1;
+    end
+  end
+
+  assign op_valid_o = op_valid_q;
+  assign op_o       = op_q;
+
+  // ===========================================================================
+  // Write line resend
+  // ===========================================================================
+
+  logic [TrkPerBank-1:0] rs_class;
+  logic [  NumPorts-1:0] rs_valid_q;
+  buf_idx_t              rs_buf_q;
+  port_t                 rs_port_q;
+  trk_idx_t              rs_ptr_q;
+  logic                  rs_pick_valid;
+  trk_idx_t              rs_pick_idx;
+  logic [TrkPerBank-1:0] rs_parked;
+
+  // trackers with a parked snoop first
+  always_comb begin
+    for (int i = 0; i < TrkPerBank; i++) begin
+      rs_parked[i] = commit_vec[i] && ctl_i[i].parked;
+    end
+    rs_class = (|rs_parked) ? rs_parked : commit_vec;
+  end
+
+  hwd_trk_rr #(
+    .Width (TrkPerBank)
+  ) u_rs_rr (
+    .req_i   (rs_class),
+    .start_i (rs_ptr_q),
+    .valid_o (rs_pick_valid),
+    .idx_o   (rs_pick_idx)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rs_state_q <= RsIdle;
+      rs_idx_q   <= '0;
+      rs_port_q  <= '0;
+      rs_valid_q <= '0;
+      rs_buf_q   <= '0;
+      rs_ptr_q   <= '0;
+    end else begin
+      case (rs_state_q)
+        RsIdle: begin
+          if (rs_pick_valid) begin
+            rs_state_q <= RsReq;
+            rs_idx_q   <= rs_pick_idx;
+            rs_port_q  <= rec_i[rs_pick_idx].port;
+            rs_valid_q <= NumPorts'(1) << rec_i[rs_pick_idx].port;
+            rs_buf_q   <= rec_i[rs_pick_idx].buf_idx;
+            rs_ptr_q   <= rs_pick_idx + 1'b1;
+          end
+        end
+        RsReq: begin
+          if (resend_ready_i[rs_port_q]) begin
+            rs_state_q <= RsWait;
+            rs_valid_q <= '0;
+          end
+        end
+        RsWait: begin
+          if (commit_loaded_i) begin
+            rs_state_q <= RsLoaded;
+          end
+        end
+        RsLoaded: begin
+          if (retire_valid_i && (retire_idx_i == rs_idx_q)) begin
+            rs_state_q <= RsIdle;
+          end
+        end
+        default: rs_state_q <= RsIdle;
+      endcase
+    end
+  end
+
+  assign resend_valid_o = rs_valid_q;
+  assign resend_idx_o   = rs_buf_q;
+  assign rs_state_o     = rs_state_q;
+  assign rs_idx_o       = rs_idx_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HWD_ASSERT_KNOWN(a_sched_valid_known, {slot_valid_q, op_valid_q, rs_valid_q, free_valid_q},
+                    clk_i, rst_ni)
+  `HWD_ASSERT_STABLE(a_sched_req_stable, d2h_req_valid_o, d2h_req_ready_i, d2h_req_o, clk_i,
+                     rst_ni)
+  `HWD_ASSERT(a_sched_op_stable, op_valid_o && !op_ready_i |=> op_valid_o &&
+              $stable({op_o.kind, op_o.idx, op_o.opcode, op_o.addr, op_o.buf_idx}),
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_op_urgent_rise, op_valid_o && !op_ready_i |=>
+              !(($past(op_o.urgent)) && !op_o.urgent), clk_i, rst_ni)
+  `HWD_ASSERT_STABLE(a_sched_resend_stable, |resend_valid_o, |(resend_valid_o & resend_ready_i),
+                     {resend_valid_o, resend_idx_o}, clk_i, rst_ni)
+  `HWD_ASSERT_ONEHOT0(a_sched_resend_one, resend_valid_o, clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_resend_state, (|resend_valid_o) == (rs_state_q == RsReq), clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_loaded_expected, commit_loaded_i |-> rs_state_q == RsWait, clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_slot_ready, slot_valid_q |-> ctl_i[slot_idx_q].state == TrkReady,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_free_offer, free_valid_q |-> ctl_i[free_idx_q].state == TrkFree,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_resend_owner, rs_state_q != RsIdle |->
+              ctl_i[rs_idx_q].state inside {TrkCommit, TrkComplete}, clk_i, rst_ni)
+
+  // completion offered only when its conditions hold
+  `HWD_ASSERT(a_sched_op_complete_ok, op_valid_o && (op_o.kind == TrkOpComplete) |->
+              (!rec_i[op_o.idx].write && (ctl_i[op_o.idx].state == TrkIssued) &&
+               (ctl_i[op_o.idx].got_go || (rec_i[op_o.idx].opcode == D2hRdCurr)) &&
+               trk_halves_done(ctl_i[op_o.idx].rcv, ctl_i[op_o.idx].wr, rec_i[op_o.idx].has_way,
+                               rec_i[op_o.idx].opcode)) ||
+              (rec_i[op_o.idx].write && (ctl_i[op_o.idx].state == TrkCommit) &&
+               ctl_i[op_o.idx].got_go && (rs_state_q == RsLoaded) && (rs_idx_q == op_o.idx)),
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_op_replay_ok, op_valid_o && (op_o.kind == TrkOpReplay) |->
+              ctl_i[op_o.idx].state == TrkReplay, clk_i, rst_ni)
+
+  `HWD_COVER(c_sched_op_urgent, op_valid_o && op_ready_i && op_o.urgent, clk_i, rst_ni)
+  `HWD_COVER(c_sched_issue_back_to_back, issue_fire_o && $past(issue_fire_o), clk_i, rst_ni)
+
+endmodule
