@@ -63,9 +63,10 @@ module hwd_snoop_age #(
         oldest_o[s][i] = cand_i[s][i] && ((cand_i[s] & older_q[i]) == '0);
       end
     end
-    for (int i = 0; i < Entries; i++) begin
-      youngest_o[i] = young_cand_i[i] && ((young_cand_i & younger[i]) == '0);
-    end
+  end
+
+  for (genvar i = 0; i < Entries; i++) begin : g_youngest
+    assign youngest_o[i] = young_cand_i[i] && ((young_cand_i & younger[i]) == '0);
   end
 
   // ===========================================================================
