@@ -56,4 +56,233 @@ module hwd_axi_port
   output resend_line_t [NumBanks-1:0]                      resend_line_o
 );
 
+  import hwd_axi_pkg::*;
+
+  `include "hwd_assert.svh"
+
+  // ===========================================================================
+  // Init gate
+  // ===========================================================================
+
+  logic init_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q <= 1'b0;
+    end else if (init_done_i) begin
+      init_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Read split and read buffer
+  // ===========================================================================
+
+  logic                rb_free_valid;
+  buf_idx_t            rb_free_idx;
+  logic                rb_alloc;
+  rd_line_t            rb_line;
+  logic                rd_line_valid;
+  bank_t               rd_line_bank;
+  line_req_t           rd_line;
+  logic [NumBanks-1:0] rd_line_ready;
+
+  hwd_axi_rd_split u_rd_split (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .init_done_i     (init_q),
+    .ar_valid_i      (ar_valid_i),
+    .ar_ready_o      (ar_ready_o),
+    .ar_i            (ar_i),
+    .rb_free_valid_i (rb_free_valid),
+    .rb_free_idx_i   (rb_free_idx),
+    .rb_alloc_o      (rb_alloc),
+    .rb_line_o       (rb_line),
+    .line_valid_o    (rd_line_valid),
+    .line_bank_o     (rd_line_bank),
+    .line_o          (rd_line),
+    .line_ready_i    (rd_line_ready)
+  );
+
+  hwd_axi_rd_buf #(
+    .PortId (PortId)
+  ) u_rd_buf (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .free_valid_o (rb_free_valid),
+    .free_idx_o   (rb_free_idx),
+    .alloc_i      (rb_alloc),
+    .alloc_line_i (rb_line),
+    .done_valid_i (done_valid_i),
+    .done_i       (done_i),
+    .line_valid_i (line_valid_i),
+    .line_i       (line_i),
+    .land_pop_o   (land_pop_o),
+    .fill_valid_i (fill_valid_i),
+    .fill_i       (fill_i),
+    .fill_ready_o (fill_ready_o),
+    .r_valid_o    (r_valid_o),
+    .r_ready_i    (r_ready_i),
+    .r_o          (r_o)
+  );
+
+  // ===========================================================================
+  // Write collection and write buffer
+  // ===========================================================================
+
+  logic                wr_line_valid;
+  bank_t               wr_line_bank;
+  line_req_t           wr_line;
+  logic [NumBanks-1:0] wr_line_ready;
+  logic                wb_read;
+  buf_idx_t            wb_read_idx;
+  line_t               wb_data;
+  line_be_t            wb_be;
+
+  hwd_axi_wr u_wr (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .init_done_i  (init_q),
+    .aw_valid_i   (aw_valid_i),
+    .aw_ready_o   (aw_ready_o),
+    .aw_i         (aw_i),
+    .w_valid_i    (w_valid_i),
+    .w_ready_o    (w_ready_o),
+    .w_i          (w_i),
+    .b_valid_o    (b_valid_o),
+    .b_ready_i    (b_ready_i),
+    .b_o          (b_o),
+    .line_valid_o (wr_line_valid),
+    .line_bank_o  (wr_line_bank),
+    .line_o       (wr_line),
+    .line_ready_i (wr_line_ready),
+    .done_valid_i (done_valid_i),
+    .done_i       (done_i),
+    .rd_valid_i   (wb_read),
+    .rd_idx_i     (wb_read_idx),
+    .rd_data_o    (wb_data),
+    .rd_be_o      (wb_be)
+  );
+
+  // ===========================================================================
+  // Bank queues
+  // ===========================================================================
+
+  logic     [NumBanks-1:0] load_req;
+  buf_idx_t [NumBanks-1:0] load_idx;
+  logic     [NumBanks-1:0] load_gnt;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    hwd_axi_bank_q u_bank_q (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_valid_i   (rd_line_valid && (rd_line_bank == bank_t'(b))),
+      .rd_ready_o   (rd_line_ready[b]),
+      .rd_i         (rd_line),
+      .wr_valid_i   (wr_line_valid && (wr_line_bank == bank_t'(b))),
+      .wr_ready_o   (wr_line_ready[b]),
+      .wr_i         (wr_line),
+      .wb_rd_req_o  (load_req[b]),
+      .wb_rd_idx_o  (load_idx[b]),
+      .wb_rd_gnt_i  (load_gnt[b]),
+      .wb_rd_data_i (wb_data),
+      .wb_rd_be_i   (wb_be),
+      .req_valid_o  (req_valid_o[b]),
+      .req_ready_i  (req_ready_i[b]),
+      .req_o        (req_o[b]),
+      .ack_valid_i  (ack_valid_i[b]),
+      .ack_i        (ack_i[b]),
+      .retry_kick_i (retry_kick_i[b])
+    );
+  end
+
+  // ===========================================================================
+  // Write buffer read port
+  // ===========================================================================
+
+  // Resends go first, because a commit register waits on them.
+  logic  resend_any;
+  bank_t resend_bank;
+  logic  load_any;
+  bank_t load_bank;
+
+  hwd_axi_rr #(
+    .NumReq (NumBanks)
+  ) u_resend_arb (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .req_i   (resend_valid_i),
+    .take_i  (resend_any),
+    .valid_o (resend_any),
+    .idx_o   (resend_bank)
+  );
+
+  hwd_axi_rr #(
+    .NumReq (NumBanks)
+  ) u_load_arb (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .req_i   (load_req),
+    .take_i  (load_any && !resend_any),
+    .valid_o (load_any),
+    .idx_o   (load_bank)
+  );
+
+  always_comb begin
+    resend_ready_o = '0;
+    load_gnt       = '0;
+    if (resend_any) begin
+      resend_ready_o[resend_bank] = 1'b1;
+    end else if (load_any) begin
+      load_gnt[load_bank] = 1'b1;
+    end
+  end
+
+  assign wb_read     = resend_any || load_any;
+  assign wb_read_idx = resend_any ? resend_idx_i[resend_bank] : load_idx[load_bank];
+
+  // ===========================================================================
+  // Resend lines
+  // ===========================================================================
+
+  logic  resend_pending_q;
+  bank_t resend_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resend_pending_q    <= 1'b0;
+      resend_bank_q       <= '0;
+      resend_line_valid_o <= '0;
+    end else begin
+      resend_pending_q    <= resend_any;
+      resend_bank_q       <= resend_bank;
+      resend_line_valid_o <= '0;
+      if (resend_pending_q) begin
+        resend_line_valid_o[resend_bank_q] <= 1'b1;
+      end
+    end
+  end
+
+  // payload only
+  always_ff @(posedge clk_i) begin
+    if (resend_pending_q) begin
+      resend_line_o[resend_bank_q].be   <= wb_be;
+      resend_line_o[resend_bank_q].data <= wb_data;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HWD_ASSERT_ONEHOT0(a_load_gnt_onehot, load_gnt, clk_i, rst_ni)
+  `HWD_ASSERT_ONEHOT0(a_resend_ready_onehot, resend_ready_o, clk_i, rst_ni)
+  `HWD_ASSERT(a_no_ar_before_init, !init_q |-> !ar_ready_o, clk_i, rst_ni)
+  `HWD_ASSERT(a_no_aw_before_init, !init_q |-> !aw_ready_o && !w_ready_o, clk_i, rst_ni)
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_check
+    `HWD_ASSERT_STABLE(a_resend_held, resend_valid_i[b], resend_ready_o[b], resend_idx_i[b], clk_i,
+                       rst_ni)
+  end
+
 endmodule
