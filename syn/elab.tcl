@@ -7,15 +7,9 @@ yosys hierarchy -check -top hwd_dcoh
 yosys proc
 yosys flatten
 
-# latches, combinational loops, conflicting drivers
+# latches, combinational loops, conflicting drivers, used nets with no driver
 yosys check -assert -nolatches
 
-# Undriven bits that something reads. The undefined defaults that proc leaves
-# in if/else trees are folded first, and a placeholder that drives nothing is
-# swept before the count, so only a read of an undriven bit remains.
-yosys opt_expr -mux_undef
-yosys opt_muxtree
-yosys opt_clean -purge
-yosys setundef -undriven -anyconst
-yosys opt_clean -purge
-yosys select -assert-none t:\$anyconst
+# Bit-level undriven nets are left to Verilator's UNDRIVEN check in make lint.
+# After proc, a struct whose fields are written from two processes shows
+# placeholder bits in each, so counting them here would flag correct code.
