@@ -2,6 +2,7 @@
 # Makefile : lint, elab, test, model and synth targets
 # =============================================================================
 
+SHELL     := /bin/bash
 HWD_ROOT  := $(abspath .)
 BUILD     ?= $(HWD_ROOT)/build
 JOBS      ?= $(shell nproc)
@@ -44,7 +45,12 @@ elab:
 # -----------------------------------------------------------------------------
 
 test:
-	bash dv/run_tests.sh $(BUILD)/test
+	@set -o pipefail; mkdir -p $(BUILD); top=0; unit=0; \
+	bash dv/run_tests.sh $(BUILD)/test | tee $(BUILD)/test.summary || top=1; \
+	bash dv/unit/run_unit.sh $(BUILD)/unit | tee $(BUILD)/unit.summary || unit=1; \
+	tail -n 1 $(BUILD)/test.summary $(BUILD)/unit.summary | \
+	  awk '/passed,/ { p += $$1; f += $$3 } END { printf "%d passed, %d failed\n", p, f }'; \
+	[ $$top -eq 0 ] && [ $$unit -eq 0 ]
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

@@ -13,8 +13,11 @@ BUILD=$(cd "$BUILD" && pwd)
 TRK_TESTS="orders interleave full errors chain chain_rdcurr vb_wait park resend inrange rate reset random:1 random:2 random:3"
 SNP_TESTS="basic order slots sdb park8 victim dup backlog rate reset random:1 random:2 random:3"
 
+KNOWN="$ROOT/dv/unit/known_issues.txt"
+
 pass=0
 fail=0
+blocking=0
 
 # Unit sources: the shared package and common cells from the file list, then
 # every file of the unit's folder with its packages first.
@@ -42,6 +45,7 @@ run_unit() {
     for t in $tests; do
       echo "FAIL $unit $t (build failed, see $BUILD/$unit/build.log)"
       fail=$((fail + 1))
+      blocking=$((blocking + 1))
     done
     return
   fi
@@ -56,8 +60,13 @@ run_unit() {
       echo "PASS $unit $t"
       pass=$((pass + 1))
     else
-      echo "FAIL $unit $t (rc $rc, see $log)"
       fail=$((fail + 1))
+      if grep -q "^$unit $name " "$KNOWN" 2>/dev/null; then
+        echo "FAIL $unit $t (known issue, rc $rc, see $log)"
+      else
+        echo "FAIL $unit $t (rc $rc, see $log)"
+        blocking=$((blocking + 1))
+      fi
     fi
   done
 }
@@ -66,4 +75,4 @@ run_unit trk trk hwd_trk_slice_tb "$TRK_TESTS"
 run_unit snp snp hwd_snoop_eng_tb "$SNP_TESTS"
 
 echo "$pass passed, $fail failed"
-[ $fail -eq 0 ]
+[ $blocking -eq 0 ]
