@@ -188,7 +188,7 @@ module hwd_bank_arb
       op_o.buf_idx   = trk_op_i.buf_idx;
       op_o.write     = trk_op_i.write;
       op_o.full      = trk_op_i.full;
-      op_o.alloc     = 1'b1;
+      op_o.alloc     = (trk_op_i.opcode != D2hRdCurr);
       op_o.credit    = trk_needs_credit;
       op_o.may_write = (trk_op_i.kind == TrkOpComplete) && trk_op_i.write;
       op_o.trk       = trk_op_i.idx;
@@ -301,7 +301,7 @@ module hwd_bank_arb
   // the install at T2 relies on the slice folding illegal GO states into go_err
   `HWD_ASSERT(a_complete_go_state,
               trk_op_valid_i && (trk_op_i.kind == TrkOpComplete) && trk_op_i.has_way
-              && !trk_op_i.write && !trk_op_i.go_err
+              && !trk_op_i.write && !trk_op_i.go_err && (trk_op_i.opcode != D2hRdCurr)
               |-> (trk_op_i.opcode == D2hRdShared) && (trk_op_i.go_state == MesiS),
               clk_i, rst_ni)
   `HWD_ASSERT_STABLE(a_snp_stable, snp_valid_i, snp_ready_o, snp_i, clk_i, rst_ni)

@@ -277,12 +277,6 @@ module hwd_bank_decide
             row_we           = 1'b1;
           end else if (!trk_free_valid_i) begin
             refuse = 1'b1;
-          end else if (!t2_op_i.alloc) begin
-            // non-allocating read goes to the host and marks no line
-            trk_alloc_valid_o      = 1'b1;
-            trk_alloc_o.opcode     = D2hRdCurr;
-            trk_alloc_o.issue      = 1'b1;
-            trk_alloc_o.vb_wait    = view_i.vb.hit;
           end else if (hit_busy) begin
             // join the chain behind the line's current owner
             trk_alloc_valid_o      = 1'b1;
@@ -290,6 +284,15 @@ module hwd_bank_decide
             trk_alloc_o.way        = hit_way;
             trk_alloc_o.chained    = 1'b1;
             trk_alloc_o.head       = head;
+            if (!t2_op_i.alloc) begin
+              trk_alloc_o.opcode = D2hRdCurr;
+            end
+          end else if (!t2_op_i.alloc) begin
+            // non-allocating read miss goes to the host and marks no line
+            trk_alloc_valid_o      = 1'b1;
+            trk_alloc_o.opcode     = D2hRdCurr;
+            trk_alloc_o.issue      = 1'b1;
+            trk_alloc_o.vb_wait    = view_i.vb.hit;
           end else if (hit) begin
             // write to an S line asks for ownership and keeps the way
             trk_alloc_valid_o      = 1'b1;
@@ -373,6 +376,7 @@ module hwd_bank_decide
           if (t2_op_i.has_way) begin
             handover = 1'b1;
             row_we   = 1'b1;
+            // a chained RdCurr passes the line on and leaves its state alone
             if (t2_op_i.go_err) begin
               row.ways[t2_op_i.way].mesi = MesiI;
             end else if (t2_op_i.write) begin
@@ -382,7 +386,7 @@ module hwd_bank_decide
               data_op.way        = t2_op_i.way;
               data_op.use_commit = 1'b1;
               data_op.dst        = DstNone;
-            end else begin
+            end else if (t2_op_i.alloc) begin
               row.ways[t2_op_i.way].mesi = MesiS;
             end
           end
@@ -392,7 +396,7 @@ module hwd_bank_decide
         // Chain replays
         // ---------------------------------------------------------------------
         OpReplay: begin
-          trk_replay_o.opcode = !t2_op_i.write ? D2hRdShared
+          trk_replay_o.opcode = !t2_op_i.write ? (t2_op_i.alloc ? D2hRdShared : D2hRdCurr)
                                 : (t2_op_i.full ? D2hRdOwnNoData : D2hRdOwn);
           if (!t2_op_i.write && (own_mesi != MesiI)) begin
             line_out         = 1'b1;
@@ -607,6 +611,9 @@ module hwd_bank_decide
               t2_valid_i && ((t2_op_i.kind == OpComplete) || (t2_op_i.kind == OpReplay))
               && t2_op_i.has_way |-> view_i.tags[t2_op_i.way].ptr == t2_op_i.trk,
               clk_i, rst_ni)
+  `HWD_ASSERT(a_rdcurr_complete,
+              t2_valid_i && (t2_op_i.kind == OpComplete) && !t2_op_i.alloc
+              |-> !t2_op_i.write && !t2_op_i.go_err, clk_i, rst_ni)
   `HWD_ASSERT(a_park_on_busy, trk_park_valid_o |-> hit_busy, clk_i, rst_ni)
   `HWD_ASSERT(a_write_predicted,
               t2_valid_i && data_op_valid && (data_op.op != DataRead) |-> t2_op_i.may_write,

@@ -76,11 +76,16 @@ package hwd_trk_pkg;
     return (opcode == D2hRdOwnNoData) ? 2'b00 : 2'b11;
   endfunction
 
-  // A half without a way counts as written once the port has taken it.
+  // A chained RdCurr holds the line's way but never writes it.
+  function automatic logic trk_installs(logic has_way, d2h_req_op_e opcode);
+    return has_way && (opcode != D2hRdCurr);
+  endfunction
+
+  // A half that installs nothing counts as written once the port has taken it.
   function automatic logic trk_halves_done(logic [1:0] rcv, logic [1:0] wr, logic has_way,
                                            d2h_req_op_e opcode);
     logic [1:0] done;
-    done = rcv & (has_way ? wr : 2'b11);
+    done = rcv & (trk_installs(has_way, opcode) ? wr : 2'b11);
     return (trk_halves_expected(opcode) & ~done) == 2'b00;
   endfunction
 

@@ -209,7 +209,7 @@ module hwd_trk_rx
     end else begin
       for (int l = 0; l < NumDataLanes; l++) begin
         if (data_take[l]) begin
-          stage_fill_q[l] <= data_rec[l].has_way;
+          stage_fill_q[l] <= trk_installs(data_rec[l].has_way, data_rec[l].opcode);
           stage_rb_q[l]   <= !data_rec[l].write;
         end else begin
           stage_fill_q[l] <= fill_left[l];

@@ -102,7 +102,7 @@ module hwd_trk_slice
   trk_idx_t                         scan_ptr_q;
   logic          [     TrkIdxW:0]   scan_count_q;
   logic                             scan_live;
-  logic                             scan_has_way;
+  logic                             scan_installs;
   line_addr_t                       scan_addr;
   logic                             scan_inrange;
   logic                             alloc_inrange;
@@ -121,11 +121,11 @@ module hwd_trk_slice
 
   assign flush_start   = flush_i.active && !active_q;
   assign scan_live     = (ctl_q[scan_ptr_q].state != TrkFree);
-  assign scan_has_way  = rec_q[scan_ptr_q].has_way;
+  assign scan_installs = trk_installs(rec_q[scan_ptr_q].has_way, rec_q[scan_ptr_q].opcode);
   assign scan_addr     = rec_q[scan_ptr_q].addr;
-  assign scan_inrange  = scan_live && scan_has_way &&
+  assign scan_inrange  = scan_live && scan_installs &&
                          flush_covers(flush_i.all, flush_i.base, flush_i.limit, scan_addr);
-  assign alloc_inrange = alloc_i.has_way &&
+  assign alloc_inrange = trk_installs(alloc_i.has_way, alloc_i.opcode) &&
                          flush_covers(flush_i.all, flush_i.base, flush_i.limit, alloc_i.addr);
 
   // next state of every entry
@@ -349,7 +349,12 @@ module hwd_trk_slice
     assign inrange_vec[i] = ctl_q[i].inrange;
   end
 
-  // Flags are stale for a new range until every entry has been scanned once.
+  // Flags are stale for a new range until every entry has been scanned once,
+  // so the output is held high for the first 64 cycles of a flush. After that
+  // a retire shows two cycles late, and an allocation is folded in directly
+  // so that the output is high from the tracker's first live cycle. The
+  // output is still low in the first cycle of a flush, which the flush engine
+  // tolerates because it cannot finish before its set walk.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q     <= 1'b0;
@@ -360,7 +365,7 @@ module hwd_trk_slice
       active_q  <= flush_i.active;
       inrange_q <= flush_i.active &&
                    (flush_start || (scan_count_q != (TrkIdxW + 1)'(TrkPerBank)) ||
-                    (|inrange_vec));
+                    (|inrange_vec) || (alloc_valid_i && alloc_inrange));
       if (flush_i.active) begin
         scan_ptr_q <= scan_ptr_q + 1'b1;
         if (flush_start) begin
@@ -385,6 +390,26 @@ module hwd_trk_slice
   assign live_count_o   = live_count_q;
 
   // ===========================================================================
+  // Victim release history
+  // ===========================================================================
+
+  logic     release_q;
+  vic_idx_t release_idx_q;
+  logic     miss_alloc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q     <= 1'b0;
+      release_idx_q <= '0;
+      miss_alloc_q  <= 1'b0;
+    end else begin
+      release_q     <= vb_release_valid_i;
+      release_idx_q <= vb_release_idx_i;
+      miss_alloc_q  <= alloc_valid_i && alloc_i.issue && alloc_i.has_way;
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -402,8 +427,18 @@ module hwd_trk_slice
   `HWD_ASSERT(a_trk_alloc_head_live, alloc_valid_i && alloc_i.chained |->
               (ctl_q[alloc_i.head].state != TrkFree) && (ctl_q[alloc_i.head].state != TrkChained),
               clk_i, rst_ni)
-  `HWD_ASSERT(a_trk_alloc_way, alloc_valid_i && (alloc_i.write || alloc_i.chained) |->
-              alloc_i.has_way, clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_alloc_way, alloc_valid_i && (alloc_i.write ||
+              (alloc_i.chained && (alloc_i.opcode != D2hRdCurr))) |-> alloc_i.has_way,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_alloc_rdcurr, alloc_valid_i && (alloc_i.opcode == D2hRdCurr) |->
+              !alloc_i.write && (alloc_i.chained || !alloc_i.has_way), clk_i, rst_ni)
+
+  // An entry released in the cycle of the T1 search is gone from the victim
+  // buffer registers by then, so a waiter on it can only have been given the
+  // new victim forwarded from the miss one cycle ahead, which took that entry.
+  `HWD_ASSERT(a_trk_vb_wait_live, alloc_valid_i && !alloc_i.chained && alloc_i.vb_wait &&
+              !alloc_released && release_q && (release_idx_q == alloc_i.vb_idx) |->
+              miss_alloc_q, clk_i, rst_ni)
 
   // pipeline results name a tracker with its op in flight
   `HWD_ASSERT(a_trk_retire_live, retire_valid_i |-> ctl_q[retire_idx_i].state == TrkComplete,
@@ -423,7 +458,8 @@ module hwd_trk_slice
     `HWD_ASSERT(a_trk_written_once, fill_done_valid_i[l] |->
                 ctl_q[fill_done_i[l].trk].seen[fill_done_i[l].half] &&
                 !ctl_q[fill_done_i[l].trk].wr[fill_done_i[l].half] &&
-                rec_q[fill_done_i[l].trk].has_way, clk_i, rst_ni)
+                trk_installs(rec_q[fill_done_i[l].trk].has_way, rec_q[fill_done_i[l].trk].opcode),
+                clk_i, rst_ni)
   end
   `HWD_ASSERT(a_trk_go_once, go_evt.valid |-> !ctl_q[go_evt.idx].got_go, clk_i, rst_ni)
 
