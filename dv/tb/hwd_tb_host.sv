@@ -1,0 +1,780 @@
+// =============================================================================
+// hwd_tb_host.sv : host home agent, host CPU and link credits
+// =============================================================================
+
+module hwd_tb_host
+  import hwd_pkg::*;
+  import hwd_tb_pkg::*;
+(
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic                          d2h_req_valid_i,
+  input  d2h_req_t                      d2h_req_i,
+  output logic                          d2h_req_credit_o,
+  input  logic                          d2h_rsp_valid_i,
+  input  d2h_rsp_t                      d2h_rsp_i,
+  output logic                          d2h_rsp_credit_o,
+  input  logic                          d2h_data_valid_i,
+  input  d2h_data_t                     d2h_data_i,
+  output logic                          d2h_data_credit_o,
+  output logic                          h2d_req_valid_o,
+  output h2d_req_t                      h2d_req_o,
+  input  logic                          h2d_req_credit_i,
+  output logic                          h2d_rsp_valid_o,
+  output h2d_rsp_t                      h2d_rsp_o,
+  input  logic                          h2d_rsp_credit_i,
+  output logic      [NumDataLanes-1:0]  h2d_data_valid_o,
+  output h2d_data_t [NumDataLanes-1:0]  h2d_data_o,
+  input  logic      [NumDataLanes-1:0]  h2d_data_credit_i
+);
+
+  localparam longint Never = 64'h7fff_ffff_ffff_ffff;
+
+  // link channels, in the order of the credit counters below
+  localparam int ChReq  = 0;
+  localparam int ChRsp  = 1;
+  localparam int ChData = 2;
+  localparam int ChLane = 2;
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+
+  // one device request, from its arrival to its last host message
+  typedef struct {
+    int          cqid;
+    d2h_req_op_e op;
+    longint      line;
+    longint      arrival;
+    longint      grant_at;
+    bit          granted;
+    mesi_e       go_state;
+    line_t       snap;
+    longint      go_at;
+    longint      half_at[2];
+    bit          go_sent;
+    bit          half_sent[2];
+    longint      pull_at;
+    bit          pull_sent;
+    int          pull_uqid;
+    bit          data_seen;
+    longint      cmp_at;
+  } job_t;
+
+  // one host CPU access, with the snoop it needs
+  typedef struct {
+    longint      line;
+    int          kind;
+    bit          need_snoop;
+    h2d_req_op_e snp_op;
+    bit          snp_sent;
+    int          uqid;
+    longint      start;
+    longint      sent_at;
+    bit          rsp_seen;
+    bit          want_data;
+    bit          data_seen;
+  } cpu_t;
+
+  localparam int CpuRead  = 0;
+  localparam int CpuWrite = 1;
+  localparam int CpuSnoop = 2;
+
+  job_t   jobs[int];
+  int     line_q[longint][$];
+  cpu_t   cpu[longint];
+  line_t  mem[longint];
+  int     dir[longint];
+  bit     held[longint];
+  int     uqid_snoop[int];
+  int     uqid_pull[int];
+  int     next_uqid;
+
+  // ===========================================================================
+  // Knobs
+  // ===========================================================================
+
+  int     grant_lat_min    = 4;
+  int     grant_lat_max    = 20;
+  int     go_lat_max       = 8;
+  int     data_lat_max     = 8;
+  int     go_order         = 0;
+  int     go_m_pct         = 50;
+  int     go_i_pct         = 0;
+  int     pull_lat_max     = 10;
+  int     cmp_lat_max      = 6;
+  int     d2h_init_credits = 8;
+  int     d2h_ret_pct      = 100;
+  longint d2h_hold_until[3];
+
+  h2d_rsp_t inject_rsp_q[$];
+  h2d_req_t  inject_req_q[$];
+  h2d_data_t inject_data_q[$];
+  int        inject_lane;
+  bit        inject_force;
+  int        inject_uqid[int];
+  int        inject_rsp[int];
+  bit     hold_pull;
+  bit     hold_cmp;
+  bit     trace;
+  int     cpu_pct          = 0;
+  int     cpu_write_pct    = 50;
+  int     cpu_extra_snp_pct = 10;
+  int     cpu_max          = 4;
+  longint cpu_pool[$];
+
+  // ===========================================================================
+  // Statistics for the tests
+  // ===========================================================================
+
+  int     op_count[longint];
+  int     rsp_last[longint];
+  int     rsp_count;
+  longint evict_line_last;
+  int     evict_cqid_last;
+  int     evict_be_zero;
+  longint snp_rsp_worst;
+  longint snp_data_worst;
+  int     jobs_done;
+  int     cpu_done;
+  int     snp_sent_count;
+
+  // ===========================================================================
+  // Snoop bound
+  // ===========================================================================
+
+  // Times are the edges on which the block samples a message, so a response
+  // seen on the edge after acceptance counts as one cycle.
+  longint snp_accept_at[longint];
+  longint line_msg_at[longint];
+  longint snp_rsp_at[longint];
+  longint snp_data_at[longint];
+  longint bound_worst;
+  longint bound_worst_line;
+  longint fwd_worst;
+  int     bound_count;
+
+  // ===========================================================================
+  // Credits
+  // ===========================================================================
+
+  int     d2h_given[3];
+  // The block counts D2H credits only from the first cycle after its internal
+  // reset release, two edges after rst_n rises, so none are returned before.
+  int     up_cycles;
+  int     d2h_pending[3];
+  int     h2d_cred[4];
+  localparam int H2dDepth[4] = '{H2dReqDepth, H2dRspDepth, H2dLaneDepth, H2dLaneDepth};
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic line_t mem_get(longint line);
+    line_t v;
+    if (!mem.exists(line)) begin
+      ref_init_line(line, v);
+      mem[line] = v;
+    end
+    return mem[line];
+  endfunction
+
+  function automatic int dir_get(longint line);
+    return dir.exists(line) ? dir[line] : DirI;
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return (high <= low) ? low : low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic int alloc_uqid();
+    int u;
+    do begin
+      u = next_uqid;
+      next_uqid = (next_uqid + 1) % (1 << UqidW);
+    end while (uqid_snoop.exists(u) || uqid_pull.exists(u) || inject_uqid.exists(u));
+    return u;
+  endfunction
+
+  function automatic bit has_data(d2h_req_op_e op);
+    return op == D2hRdCurr || op == D2hRdShared || op == D2hRdOwn;
+  endfunction
+
+  function automatic bit is_evict(d2h_req_op_e op);
+    return op == D2hCleanEvict || op == D2hDirtyEvict;
+  endfunction
+
+  function automatic int head(longint line);
+    return (line_q.exists(line) && line_q[line].size() > 0) ? line_q[line][0] : -1;
+  endfunction
+
+  // a granted request whose GO is not out yet keeps host CPU snoops away
+  function automatic bit granting(longint line);
+    int c = head(line);
+    if (c < 0) return 1'b0;
+    return jobs[c].granted && !jobs[c].go_sent && jobs[c].op != D2hRdCurr &&
+           !is_evict(jobs[c].op);
+  endfunction
+
+  // the line is in flight from the device after its WritePull
+  function automatic bit pulling(longint line);
+    int c = head(line);
+    if (c < 0) return 1'b0;
+    return is_evict(jobs[c].op) && jobs[c].pull_sent && !jobs[c].data_seen;
+  endfunction
+
+  function automatic bit snoop_live(longint line);
+    return cpu.exists(line) && cpu[line].need_snoop && cpu[line].snp_sent &&
+           !(cpu[line].rsp_seen && (!cpu[line].want_data || cpu[line].data_seen));
+  endfunction
+
+  function automatic void grant(int cqid, mesi_e state, bit scripted);
+    job_t j = jobs[cqid];
+    int   lo;
+    j.granted  = 1'b1;
+    j.go_state = state;
+    j.snap     = mem_get(j.line);
+    if (j.op != D2hRdCurr) begin
+      if (state == MesiE || state == MesiM) dir[j.line] = DirEm;
+      else if (state == MesiS) dir[j.line] = DirS;
+      else dir[j.line] = DirI;
+    end
+    if (scripted) begin
+      j.go_at      = Never;
+      j.half_at[0] = Never;
+      j.half_at[1] = Never;
+    end else begin
+      j.go_at      = cycle + rand_range(0, go_lat_max);
+      j.half_at[0] = cycle + rand_range(0, data_lat_max);
+      j.half_at[1] = cycle + rand_range(0, data_lat_max);
+      lo = (j.half_at[0] < j.half_at[1]) ? 0 : 1;
+      case (go_order)
+        1: j.go_at = cycle;
+        2: j.go_at = j.half_at[1-lo] + rand_range(0, 4);
+        3: j.go_at = j.half_at[lo] + ((j.half_at[1-lo] - j.half_at[lo]) / 2);
+        default: ;
+      endcase
+    end
+    if (j.op == D2hRdCurr) j.go_sent = 1'b1;
+    if (!has_data(j.op)) begin
+      j.half_sent[0] = 1'b1;
+      j.half_sent[1] = 1'b1;
+    end
+    jobs[cqid] = j;
+  endfunction
+
+  function automatic mesi_e pick_state(d2h_req_op_e op);
+    if (op == D2hRdCurr) return MesiI;
+    if ($urandom % 100 < go_i_pct) return MesiI;
+    case (op)
+      D2hRdShared: return MesiS;
+      D2hRdOwn:    return ($urandom % 100 < go_m_pct) ? MesiM : MesiE;
+      default:     return MesiE;
+    endcase
+  endfunction
+
+  function automatic void finish_job(int cqid);
+    longint line = jobs[cqid].line;
+    void'(line_q[line].pop_front());
+    if (line_q[line].size() == 0) line_q.delete(line);
+    jobs.delete(cqid);
+    jobs_done++;
+  endfunction
+
+  // ===========================================================================
+  // Script interface
+  // ===========================================================================
+
+  function automatic void hold(longint line, bit on);
+    held[line] = on;
+  endfunction
+
+  function automatic void script_grant(int cqid, mesi_e state);
+    grant(cqid, state, 1'b1);
+  endfunction
+
+  function automatic void script_go(int cqid);
+    jobs[cqid].go_at = cycle;
+  endfunction
+
+  function automatic void script_half(int cqid, int half);
+    jobs[cqid].half_at[half] = cycle;
+  endfunction
+
+  function automatic void script_pull(int cqid);
+    jobs[cqid].pull_at = cycle;
+  endfunction
+
+  function automatic void script_cmp(int cqid);
+    jobs[cqid].cmp_at = cycle;
+  endfunction
+
+  function automatic void script_snoop(longint line, h2d_req_op_e op);
+    cpu_t c;
+    c.line       = line;
+    c.kind       = CpuSnoop;
+    c.need_snoop = 1'b1;
+    c.snp_op     = op;
+    c.snp_sent   = 1'b0;
+    c.start      = cycle;
+    c.rsp_seen   = 1'b0;
+    c.want_data  = 1'b0;
+    c.data_seen  = 1'b0;
+    cpu[line]    = c;
+  endfunction
+
+  // host store of a whole new line, for a line the device does not hold
+  function automatic void script_host_write(longint line);
+    line_t w;
+    for (int k = 0; k < LineW / 32; k++) w[32*k+:32] = $urandom;
+    mem[line] = w;
+    dir[line] = DirI;
+    ref_host_write(line, -1, w, cycle);
+  endfunction
+
+  function automatic void bound_clear();
+    bound_worst      = 0;
+    bound_worst_line = -1;
+    fwd_worst        = 0;
+    bound_count      = 0;
+  endfunction
+
+  function automatic bit cpu_idle(longint line);
+    return !cpu.exists(line);
+  endfunction
+
+  function automatic int count_op(longint line, d2h_req_op_e op);
+    longint key = line * 8 + longint'(op);
+    return op_count.exists(key) ? op_count[key] : 0;
+  endfunction
+
+  function automatic bit quiet();
+    return jobs.size() == 0 && cpu.size() == 0;
+  endfunction
+
+  // ===========================================================================
+  // Host CPU
+  // ===========================================================================
+
+  function automatic void cpu_start(longint line, int kind);
+    cpu_t c;
+    int   d = dir_get(line);
+    c.line       = line;
+    c.kind       = kind;
+    c.start      = cycle;
+    c.snp_sent   = 1'b0;
+    c.rsp_seen   = 1'b0;
+    c.want_data  = 1'b0;
+    c.data_seen  = 1'b0;
+    c.need_snoop = 1'b0;
+    if (kind == CpuWrite && d != DirI) begin
+      c.need_snoop = 1'b1;
+      c.snp_op     = SnpInv;
+    end else if (kind == CpuRead && d == DirEm) begin
+      c.need_snoop = 1'b1;
+      c.snp_op     = ($urandom % 2) ? SnpData : SnpCur;
+    end else if ($urandom % 100 < cpu_extra_snp_pct) begin
+      c.need_snoop = 1'b1;
+      c.snp_op     = h2d_req_op_e'($urandom % 3);
+      if (kind == CpuWrite) c.snp_op = SnpInv;
+    end
+    cpu[line] = c;
+  endfunction
+
+  function automatic void cpu_finish(longint line);
+    cpu_t  c = cpu[line];
+    line_t v = mem_get(line);
+    line_t w;
+    longint mask;
+    if (c.kind == CpuRead) begin
+      if (ref_check(line, -1, v, c.start, cycle) != 0)
+        tb_error($sformatf("host read of line 0x%0h found a wrong value", line));
+    end else if (c.kind == CpuWrite) begin
+      mask = {$urandom, $urandom};
+      for (int k = 0; k < LineW / 32; k++) w[32*k+:32] = $urandom;
+      for (int b = 0; b < LineBytes; b++) if (mask[b]) v[8*b+:8] = w[8*b+:8];
+      mem[line] = v;
+      dir[line] = DirI;
+      ref_host_write(line, mask, w, cycle);
+    end
+    if (c.need_snoop) uqid_snoop.delete(c.uqid);
+    cpu.delete(line);
+    cpu_done++;
+    progress();
+  endfunction
+
+  // ===========================================================================
+  // Cycle
+  // ===========================================================================
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d2h_req_credit_o  <= 1'b0;
+      d2h_rsp_credit_o  <= 1'b0;
+      d2h_data_credit_o <= 1'b0;
+      h2d_req_valid_o   <= 1'b0;
+      h2d_rsp_valid_o   <= 1'b0;
+      h2d_data_valid_o  <= '0;
+      h2d_req_o         <= '0;
+      h2d_rsp_o         <= '0;
+      h2d_data_o        <= '0;
+      jobs.delete();
+      line_q.delete();
+      cpu.delete();
+      uqid_snoop.delete();
+      uqid_pull.delete();
+      dir.delete();
+      for (int c = 0; c < 3; c++) begin
+        d2h_given[c]   = 0;
+        d2h_pending[c] = d2h_init_credits;
+      end
+      for (int c = 0; c < 4; c++) h2d_cred[c] = 0;
+      up_cycles = 0;
+    end else begin
+      h2d_req_valid_o  <= 1'b0;
+      h2d_rsp_valid_o  <= 1'b0;
+      h2d_data_valid_o <= '0;
+      up_cycles++;
+
+      // H2D credits from the block
+      if (h2d_req_credit_i) h2d_cred[ChReq]++;
+      if (h2d_rsp_credit_i) h2d_cred[ChRsp]++;
+      for (int l = 0; l < NumDataLanes; l++) if (h2d_data_credit_i[l]) h2d_cred[ChLane+l]++;
+      for (int c = 0; c < 4; c++)
+        if (h2d_cred[c] > H2dDepth[c])
+          tb_error($sformatf("block returned %0d credits on H2D channel %0d, depth %0d",
+                             h2d_cred[c], c, H2dDepth[c]));
+
+      if (trace) begin
+        if (d2h_req_valid_i)
+          $display("[%0d] D2H Req %s cqid %0d line 0x%0h", cycle, d2h_req_i.opcode.name(),
+                   d2h_req_i.cqid, d2h_req_i.addr);
+        if (d2h_rsp_valid_i)
+          $display("[%0d] D2H Rsp %s uqid %0d", cycle, d2h_rsp_i.opcode.name(), d2h_rsp_i.uqid);
+        if (d2h_data_valid_i)
+          $display("[%0d] D2H Data uqid %0d be 0x%0h", cycle, d2h_data_i.uqid, d2h_data_i.be);
+        if (h2d_req_valid_o)
+          $display("[%0d] H2D Req %s uqid %0d line 0x%0h", cycle - 1, h2d_req_o.opcode.name(),
+                   h2d_req_o.uqid, h2d_req_o.addr);
+        if (h2d_rsp_valid_o)
+          $display("[%0d] H2D Rsp %s %s cqid %0d uqid %0d", cycle - 1, h2d_rsp_o.opcode.name(),
+                   h2d_rsp_o.state.name(), h2d_rsp_o.cqid, h2d_rsp_o.uqid);
+        for (int l = 0; l < NumDataLanes; l++)
+          if (h2d_data_valid_o[l])
+            $display("[%0d] H2D Data lane %0d cqid %0d half %0d", cycle - 1, l,
+                     h2d_data_o[l].cqid, h2d_data_o[l].half);
+      end
+
+      // D2H Request
+      if (d2h_req_valid_i) begin
+        job_t j;
+        automatic int   cqid = int'(d2h_req_i.cqid);
+        automatic longint line = longint'(d2h_req_i.addr);
+        if (d2h_given[ChReq] == 0) tb_error("D2H Request sent without a credit");
+        else d2h_given[ChReq]--;
+        d2h_pending[ChReq]++;
+        ref_d2h_req(cqid, int'(d2h_req_i.opcode), line, cycle);
+        op_count[line * 8 + longint'(d2h_req_i.opcode)] =
+          count_op(line, d2h_req_i.opcode) + 1;
+        if (jobs.exists(cqid)) begin
+          tb_error($sformatf("CQID %0d reused while the host still serves it", cqid));
+        end else begin
+          j.cqid      = cqid;
+          j.granted   = 1'b0;
+          j.go_state  = MesiI;
+          j.snap      = '0;
+          j.go_sent   = 1'b0;
+          j.half_sent = '{1'b0, 1'b0};
+          j.half_at   = '{Never, Never};
+          j.pull_sent = 1'b0;
+          j.pull_uqid = 0;
+          j.data_seen = 1'b0;
+          j.op       = d2h_req_i.opcode;
+          j.line     = line;
+          j.arrival  = cycle;
+          j.grant_at = cycle + rand_range(grant_lat_min, grant_lat_max);
+          j.pull_at  = Never;
+          j.cmp_at   = Never;
+          j.go_at    = Never;
+          if (is_evict(j.op)) begin
+            evict_line_last = line;
+            evict_cqid_last = cqid;
+            if (cqid < VicCqidBase || cqid >= VicCqidBase + NumVictims)
+              tb_error($sformatf("eviction with CQID %0d outside the victim range", cqid));
+          end else if (cqid >= NumTrk) begin
+            tb_error($sformatf("read request with CQID %0d outside the tracker range", cqid));
+          end
+          jobs[cqid] = j;
+          line_q[line].push_back(cqid);
+        end
+        progress();
+      end
+
+      // D2H Response
+      if (d2h_rsp_valid_i) begin
+        automatic int u = int'(d2h_rsp_i.uqid);
+        if (d2h_given[ChRsp] == 0) tb_error("D2H Response sent without a credit");
+        else d2h_given[ChRsp]--;
+        d2h_pending[ChRsp]++;
+        if (inject_uqid.exists(u)) begin
+          inject_uqid[u]++;
+          inject_rsp[u] = int'(d2h_rsp_i.opcode);
+        end else if (!uqid_snoop.exists(u)) begin
+          tb_error($sformatf("D2H Response with UQID %0d that names no snoop", u));
+        end else begin
+          automatic longint line = longint'(uqid_snoop[u]);
+          automatic cpu_t c = cpu[line];
+          if (c.rsp_seen) tb_error($sformatf("second response to snoop UQID %0d", u));
+          c.rsp_seen  = 1'b1;
+          c.want_data = ref_snoop_rsp(u, int'(d2h_rsp_i.opcode), cycle) != 0;
+          rsp_last[line] = int'(d2h_rsp_i.opcode);
+          rsp_count++;
+          snp_rsp_at[line] = cycle;
+          begin
+            automatic longint budget = snp_accept_at[line];
+            if (line_msg_at.exists(line) && line_msg_at[line] > budget) budget = line_msg_at[line];
+            if (cycle - budget > bound_worst) begin
+              bound_worst      = cycle - budget;
+              bound_worst_line = line;
+            end
+            bound_count++;
+          end
+          if (cycle - c.sent_at > snp_rsp_worst) snp_rsp_worst = cycle - c.sent_at;
+          if (d2h_rsp_i.opcode inside {RspSHitSE, RspSFwdM}) dir[line] = DirS;
+          else if (c.snp_op != SnpCur || d2h_rsp_i.opcode == RspIHitI) dir[line] = DirI;
+          cpu[line] = c;
+        end
+        progress();
+      end
+
+      // D2H Data: snoop data or pull data
+      if (d2h_data_valid_i) begin
+        automatic int u = int'(d2h_data_i.uqid);
+        automatic longint be = longint'(d2h_data_i.be);
+        if (d2h_given[ChData] == 0) tb_error("D2H Data sent without a credit");
+        else d2h_given[ChData]--;
+        d2h_pending[ChData]++;
+        if (inject_uqid.exists(u)) begin
+          inject_uqid[u]++;
+        end else if (uqid_snoop.exists(u)) begin
+          automatic longint line = longint'(uqid_snoop[u]);
+          automatic cpu_t c = cpu[line];
+          automatic line_t v = mem_get(line);
+          ref_snoop_data(u, be, d2h_data_i.data, cycle);
+          if (c.data_seen) tb_error($sformatf("second data for snoop UQID %0d", u));
+          c.data_seen = 1'b1;
+          if (cycle - c.sent_at > snp_data_worst) snp_data_worst = cycle - c.sent_at;
+          snp_data_at[line] = cycle;
+          if (c.rsp_seen && cycle - snp_rsp_at[line] > fwd_worst)
+            fwd_worst = cycle - snp_rsp_at[line];
+          for (int b = 0; b < LineBytes; b++)
+            if (d2h_data_i.be[b]) v[8*b+:8] = d2h_data_i.data[8*b+:8];
+          mem[line] = v;
+          cpu[line] = c;
+        end else if (uqid_pull.exists(u)) begin
+          automatic int cqid = uqid_pull[u];
+          automatic job_t j = jobs[cqid];
+          automatic line_t v = mem_get(j.line);
+          ref_evict_data(cqid, be, d2h_data_i.data, cycle);
+          if (j.data_seen) tb_error($sformatf("second pull data for CQID %0d", cqid));
+          if (be == 0) evict_be_zero++;
+          for (int b = 0; b < LineBytes; b++)
+            if (d2h_data_i.be[b]) v[8*b+:8] = d2h_data_i.data[8*b+:8];
+          mem[j.line] = v;
+          j.data_seen = 1'b1;
+          if (!hold_cmp) j.cmp_at = cycle + rand_range(1, cmp_lat_max);
+          jobs[cqid] = j;
+          uqid_pull.delete(u);
+        end else begin
+          tb_error($sformatf("D2H Data with UQID %0d that names no snoop or pull", u));
+        end
+        progress();
+      end
+
+      // host CPU: finish, then start
+      begin
+        automatic longint ready_q[$];
+        foreach (cpu[line]) begin
+          automatic cpu_t c = cpu[line];
+          if ((!c.need_snoop || (c.snp_sent && c.rsp_seen && (!c.want_data || c.data_seen))) &&
+              !pulling(line))
+            ready_q.push_back(line);
+        end
+        foreach (ready_q[i]) cpu_finish(ready_q[i]);
+      end
+      if (cpu_pct > 0 && cpu.size() < cpu_max && ($urandom % 100 < cpu_pct) &&
+          cpu_pool.size() > 0) begin
+        automatic longint line = cpu_pool[$urandom % cpu_pool.size()];
+        if (!cpu.exists(line) && !granting(line))
+          cpu_start(line, ($urandom % 100 < cpu_write_pct) ? CpuWrite : CpuRead);
+      end
+
+      // grants and write pulls at each line head
+      foreach (line_q[line]) begin
+        automatic int c = line_q[line][0];
+        automatic bit on_hold = held.exists(line) && held[line];
+        if (is_evict(jobs[c].op)) begin
+          if (!on_hold && !hold_pull && jobs[c].pull_at == Never &&
+              cycle >= jobs[c].grant_at)
+            jobs[c].pull_at = cycle + rand_range(0, pull_lat_max);
+        end else if (!jobs[c].granted && !on_hold && cycle >= jobs[c].grant_at &&
+                     !cpu.exists(line)) begin
+          grant(c, pick_state(jobs[c].op), 1'b0);
+        end
+      end
+
+      // H2D Request: one snoop
+      if (inject_req_q.size() > 0 && (inject_force || h2d_cred[ChReq] > 0)) begin
+        h2d_req_valid_o <= 1'b1;
+        h2d_req_o       <= inject_req_q.pop_front();
+        if (!inject_force) h2d_cred[ChReq]--;
+        progress();
+      end else if (h2d_cred[ChReq] > 0) begin
+        foreach (cpu[line]) begin
+          if (cpu[line].need_snoop && !cpu[line].snp_sent) begin
+            automatic cpu_t c = cpu[line];
+            c.uqid     = alloc_uqid();
+            c.snp_sent = 1'b1;
+            c.sent_at  = cycle;
+            uqid_snoop[c.uqid] = int'(line);
+            cpu[line] = c;
+            h2d_req_valid_o <= 1'b1;
+            h2d_req_o.opcode <= c.snp_op;
+            h2d_req_o.uqid   <= uqid_t'(c.uqid);
+            h2d_req_o.addr   <= line_addr_t'(line);
+            h2d_cred[ChReq]--;
+            snp_sent_count++;
+            snp_accept_at[line] = cycle + 1;
+            ref_snoop(c.uqid, int'(c.snp_op), line, cycle);
+            break;
+          end
+        end
+      end
+
+      // H2D Response: one GO, WritePull or Cmp
+      if (h2d_cred[ChRsp] > 0 || (inject_force && inject_rsp_q.size() > 0)) begin
+        automatic bit sent = 1'b0;
+        automatic bit forced = inject_force && inject_rsp_q.size() > 0;
+        automatic int finished = -1;
+        if (inject_rsp_q.size() > 0) begin
+          h2d_rsp_o <= inject_rsp_q.pop_front();
+          sent = 1'b1;
+        end
+        foreach (line_q[line]) begin
+          automatic int c = line_q[line][0];
+          automatic job_t j = jobs[c];
+          if (sent) break;
+          if (held.exists(line) && held[line] && j.go_at == Never && j.pull_at == Never &&
+              j.cmp_at == Never) continue;
+          if (j.granted && !j.go_sent && j.go_at <= cycle) begin
+            h2d_rsp_o.opcode <= H2dGo;
+            h2d_rsp_o.state  <= j.go_state;
+            h2d_rsp_o.cqid   <= cqid_t'(c);
+            h2d_rsp_o.uqid   <= '0;
+            ref_go(c, int'(j.go_state), dir_get(line), cycle);
+            j.go_sent = 1'b1;
+            line_msg_at[line] = cycle + 1;
+            sent = 1'b1;
+          end else if (is_evict(j.op) && !j.pull_sent && j.pull_at <= cycle &&
+                       !snoop_live(line)) begin
+            j.pull_uqid = alloc_uqid();
+            uqid_pull[j.pull_uqid] = c;
+            h2d_rsp_o.opcode <= H2dWritePull;
+            h2d_rsp_o.state  <= MesiI;
+            h2d_rsp_o.cqid   <= cqid_t'(c);
+            h2d_rsp_o.uqid   <= uqid_t'(j.pull_uqid);
+            ref_writepull(c, cycle);
+            dir[line] = DirI;
+            j.pull_sent = 1'b1;
+            sent = 1'b1;
+          end else if (is_evict(j.op) && j.data_seen && j.cmp_at <= cycle) begin
+            h2d_rsp_o.opcode <= H2dCmp;
+            h2d_rsp_o.state  <= MesiI;
+            h2d_rsp_o.cqid   <= cqid_t'(c);
+            h2d_rsp_o.uqid   <= uqid_t'(j.pull_uqid);
+            ref_cmp(c, cycle);
+            sent = 1'b1;
+            finished = c;
+          end
+          jobs[c] = j;
+        end
+        if (finished >= 0) finish_job(finished);
+        if (sent) begin
+          h2d_rsp_valid_o <= 1'b1;
+          if (!forced) h2d_cred[ChRsp]--;
+          progress();
+        end
+      end
+
+      // H2D Data: up to one half per lane
+      begin
+        automatic int lane_first = $urandom % NumDataLanes;
+        automatic bit lane_used[NumDataLanes];
+        for (int l = 0; l < NumDataLanes; l++) lane_used[l] = 1'b0;
+        if (inject_data_q.size() > 0 &&
+            (inject_force || h2d_cred[ChLane+inject_lane] > 0)) begin
+          h2d_data_valid_o[inject_lane] <= 1'b1;
+          h2d_data_o[inject_lane]       <= inject_data_q.pop_front();
+          if (!inject_force) h2d_cred[ChLane+inject_lane]--;
+          lane_used[inject_lane] = 1'b1;
+        end
+        foreach (line_q[line]) begin
+          automatic int c = line_q[line][0];
+          automatic job_t j = jobs[c];
+          for (int h = 0; h < 2; h++) begin
+            automatic int lane = -1;
+            if (!j.granted || j.half_sent[h] || j.half_at[h] > cycle) continue;
+            for (int k = 0; k < NumDataLanes; k++) begin
+              automatic int l = (lane_first + k) % NumDataLanes;
+              if (lane < 0 && !lane_used[l] && h2d_cred[ChLane+l] > 0) lane = l;
+            end
+            if (lane < 0) continue;
+            lane_used[lane] = 1'b1;
+            h2d_cred[ChLane+lane]--;
+            h2d_data_valid_o[lane]     <= 1'b1;
+            h2d_data_o[lane].cqid      <= cqid_t'(c);
+            h2d_data_o[lane].half      <= h[0];
+            h2d_data_o[lane].data      <= j.snap[HalfW*h+:HalfW];
+            j.half_sent[h] = 1'b1;
+            line_msg_at[line] = cycle + 1;
+            progress();
+          end
+          jobs[c] = j;
+        end
+      end
+
+      // retire finished reads
+      begin
+        automatic int done_q[$];
+        foreach (line_q[line]) begin
+          automatic int c = line_q[line][0];
+          if (!is_evict(jobs[c].op) && jobs[c].granted && jobs[c].go_sent &&
+              jobs[c].half_sent[0] && jobs[c].half_sent[1])
+            done_q.push_back(c);
+        end
+        foreach (done_q[i]) begin
+          ref_req_done(done_q[i], cycle);
+          finish_job(done_q[i]);
+        end
+      end
+
+      // D2H credits back to the block
+      d2h_req_credit_o  <= 1'b0;
+      d2h_rsp_credit_o  <= 1'b0;
+      d2h_data_credit_o <= 1'b0;
+      for (int c = 0; c < 3; c++) begin
+        if (d2h_pending[c] > 0 && cycle >= d2h_hold_until[c] && up_cycles >= 3 &&
+            ($urandom % 100 < d2h_ret_pct)) begin
+          d2h_pending[c]--;
+          d2h_given[c]++;
+          case (c)
+            ChReq:   d2h_req_credit_o  <= 1'b1;
+            ChRsp:   d2h_rsp_credit_o  <= 1'b1;
+            default: d2h_data_credit_o <= 1'b1;
+          endcase
+        end
+      end
+    end
+  end
+
+endmodule
