@@ -13,6 +13,12 @@ export SDC_FILE            = $(HWD_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export SYNTH_HIERARCHICAL  = 1
+
+# The victim buffer keeps its 16 lines (8,192 bits) in flops, because the
+# bank pipelines read them combinationally. Every other array above 4,096
+# bits sits behind a RAM wrapper.
+export SYNTH_MEMORY_MAX_BITS = 8192
+export SYNTH_CANONICALIZE_TCL = $(HWD_ROOT)/syn/canonicalize.tcl
 export ADDER_MAP_FILE      =
 
 export CORNER              = WC
