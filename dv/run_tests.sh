@@ -58,7 +58,7 @@ while read -r name seed args; do
   timeout "$timeout_s" "$build/obj/Vhwd_tb" +TEST="$name" +SEED="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 $args > "$log" 2>&1
   rc=$?
-  if [ "$rc" -eq 0 ] && grep -qx "PASS $name" "$log" && ! grep -q "%Error" "$log"; then
+  if [ "$rc" -eq 0 ] && grep -qx "PASS $name" "$log" && ! grep -qE "%Error|%Fatal|^FAIL " "$log"; then
     passed=$((passed + 1))
     echo "PASS  $name (seed $seed)"
   else
