@@ -437,6 +437,13 @@ line that the burst touches. INCR, WRAP and FIXED bursts, narrow transfers
 goes to the bank of its line. Requests to different banks proceed
 independently, and a port may have requests in all four banks at once.
 
+Each port holds at most 64 read lines, 64 write lines and 32 write bursts in
+flight, with no limit per ID. An INCR burst must stay inside its 4 KiB page,
+as AXI4 requires, and a size above 5 or burst type 3 is not supported. A WRAP
+burst that starts in the middle of a line can touch that line twice, as two
+ordered line requests, and a FIXED burst is one line request in which later
+beats overwrite earlier ones.
+
 Every line request is answered exactly once, by a hit in the bank or by the
 completion of the tracker it allocated. The D2H request that a line request
 sends depends on the request and the line state, as listed below.
@@ -516,7 +523,9 @@ entry whose CQID is 256 plus its index. The host answers with WritePull
 (carrying the host's UQID), the block sends the line on D2H Data with that
 UQID, and the host completes with Cmp, which frees the entry. The pull data
 has all 64 byte enables set, or none when a snoop took the line from the entry
-first. A CleanEvict is pulled the same way as a DirtyEvict. An eviction
+first. A CleanEvict is pulled the same way as a DirtyEvict. Note that reads
+install S and every write completes in M, so with the flows above no line
+reaches E and no CleanEvict is sent. An eviction
 request needs a D2H Request credit like any other request and takes its turn
 in round robin with the trackers' requests.
 

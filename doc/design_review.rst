@@ -1,0 +1,192 @@
+=============
+Design review
+=============
+
+1. Scope
+========
+
+The plan was reviewed before design work started, by working concrete cases
+through it: operations that meet on one line or one resource, full queues,
+errors and resets in mid-operation, and a recomputation of every budget. A
+second reading of the plan against the requirements found six more cases.
+Each finding below was shown with a failing case, and the plan was changed
+before the affected RTL was written. The protocol model added one more case
+(M1). No requirement was eased.
+
+2. Findings
+===========
+
+The table below lists every finding with its severity, the fix taken, and the
+test or run that covers it. Tests are top-level tests of ``make test``
+unless named as unit tests, and models are those of ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 12 30 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A full-line write misses and sends RdOwnNoData. GO-E arrives and a
+       SnpData follows. If the completion installed E before the write
+       committed, the snoop would see stale data, and the later commit would
+       write into a line the host now shares. A same-ID write behind it could
+       also commit first.
+     - Corruption, two owners
+     - The completion and the commit of a write are one op. The line is
+       resent from the write buffer, and a single op installs the state,
+       merges the line and sets M. The line stays busy until that op
+       retires.
+     - ``rdown_nodata_snpdata``, ``race_nodata_snp``, ``race_chain`` (same-ID pair); message model
+   * - R2
+     - A miss evicts dirty line X at T2 while a snoop to X is in T1. The tags
+       already show the new line and the victim buffer does not yet hold X,
+       so the snoop answers RspIHitI. A device read of X in the same slot
+       would issue ahead of the DirtyEvict.
+     - Corruption
+     - Victims allocated at T2 are forwarded by address to the T1 victim
+       search. A tracker that starts waiting on an entry in the cycle the
+       entry frees is not left waiting.
+     - ``race_t2_victim``; pipeline model
+   * - R3
+     - Completions ranked above snoops. With 64 trackers of one bank
+       completing at one line per cycle, a snoop to a clean line waits about
+       64 cycles.
+     - Misses snoop bound
+     - Snoops rank above completions, except a completion that a parked snoop
+       waits on. Other completions get one slot in four while snoops wait.
+     - ``race_snoop_load`` (fails on seed 4, see known issues)
+   * - R4
+     - All snoop slots are live and the host sends a snoop without a credit.
+       A credit returned for the dropped message leaves the host one credit
+       ahead for good, and a later credited H2D Data half meets a full FIFO.
+     - Lost message, hang
+     - A credit is returned only for a message that consumed one. The block
+       counts the host's credits and never writes a FIFO entry for an
+       uncredited message.
+     - ``err_req_credit``, ``err_rsp_credit``, ``err_data_credit``
+   * - R5
+     - A write to X in range is waiting for its GO when a flush by range
+       starts. The walk finds X busy, evicts nothing and reports done, and X
+       is then installed in M.
+     - Line left owned
+     - A set whose in-range line is busy is walked again until its chain
+       retires. Done also needs no live tracker that installs a line in
+       range.
+     - ``flush_range``
+   * - R6
+     - Two accesses reach a single-port macro in one cycle: a merge writing
+       way w while the next op reads way w, four banks and two fill lanes
+       writing one read buffer, four banks evicting into a one-port victim
+       buffer. D2 cannot stall.
+     - Corruption, hang
+     - A bubble follows a partial merge and a fill half that has waited four
+       cycles. Read buffers are 1R1W register files behind per-source
+       landing registers with room reserved at admission. The victim buffer
+       and snoop data buffer are flops.
+     - ``coh_random``, ``race_go_halves``, ``uc4_stream``, ``flush_all``
+   * - R7
+     - A read hit written into a single-port read buffer and read back gives
+       its first R beat in cycle 9 or 10.
+     - Misses hit latency
+     - A hit that is next on its ID goes from D2 straight to the R output
+       register, for seven cycles.
+     - ``read_miss_hit``, ``uc3_hit_latency`` (7 cycles)
+   * - R8
+     - A miss refused for a full tracker slice stays at the head of its port
+       queue, and a hit behind it waits for a tracker to free.
+     - Misses hit latency
+     - A refused request moves to a four-entry retry list per port and bank.
+       Younger requests to other lines pass it.
+     - ``read_miss_hit``, ``uc3_hit_latency``
+   * - R9
+     - A snoop writes set s at T2 while a hit to set s is in A. The hit reads
+       the old state row and writes it back with the snooped line still in M.
+     - Two owners
+     - State and tag rows written at T2 and in the cycle after are forwarded
+       to a same-set op in T1.
+     - ``race_same_set``; pipeline model
+   * - R10
+     - Eight snoops park on trackers whose data the host delays and hold all
+       eight snoop data buffer lines. Every other snoop then waits on host
+       data for unrelated lines.
+     - Snoop progress
+     - A parked snoop gives its data buffer line back and takes one again
+       when it is presented.
+     - snoop engine unit test ``park8``; ``race_park8`` (fails the bound, see known issues)
+   * - R11
+     - H2D FIFOs of 16 responses and 32 halves hold the full data rate only
+       for a credit loop of 17 cycles.
+     - Misses streaming
+     - FIFOs of 32 responses and 64 halves, for a credit loop of up to 32
+       cycles.
+     - ``uc4_stream`` (0.999 lines per cycle)
+   * - S1
+     - A dirty line in the flush range was evicted before the flush started
+       and its DirtyEvict still waits for a D2H Request credit. The walk,
+       the tracker check and the flush's own evictions all report nothing
+       left, so done is reported while the device still owns the line.
+     - Line left owned
+     - Done also needs no live victim entry whose line is in range,
+       whichever operation evicted it.
+     - ``flush_victim_credit``; message model
+   * - S2
+     - An upgrade from S gets GO-I. The two halves that RdOwn still carries
+       overwrite the way, and the plan left the line in S, so later reads
+       return that data. Even with good data the host has granted I and may
+       write the line without a snoop.
+     - Corruption
+     - A completion with GO-I sets the line to I whatever its earlier state.
+       An S copy is dropped without an eviction.
+     - ``go_i``, ``race_go_i_upgrade``; message model
+   * - S3
+     - Two writes in one bank wait for RdOwn. The first gets its GO, its
+       line is resent into the bank's only commit register, and its halves
+       are late. The second write gets GO and data and a snoop parks on it,
+       but its completion cannot run until the first write's data arrives.
+     - Snoop progress
+     - The resend is requested only when GO and all expected halves have
+       arrived and been written. A completion that holds the commit register
+       ranks with those that parked snoops wait on.
+     - ``race_wait_no_block``; message model
+   * - S4
+     - A chained write replays and hits M, but its data is still in the
+       write buffer and no GO will come to trigger the resend. A snoop
+       arriving before the commit takes the line, and the commit then sets M
+       again: two owners.
+     - Two owners
+     - A write replay that hits E or M counts as having its GO. It requests
+       its resend at once, and snoops to the line park on it until its
+       completion retires.
+     - ``race_chain_replay_m`` (its replay did not find the line in M on the seeds run); message model
+   * - S5
+     - Two same-ID writes to one line: the older is refused at T2 while the
+       younger is in T1, and the younger is accepted a cycle later when a
+       tracker frees. The older then commits last.
+     - Order lost
+     - When T2 refuses a port request, younger requests from that port to
+       the same line in A or T1 are refused too and join the retry list
+       behind it.
+     - ``race_refused_same_id``; pipeline model
+   * - S6
+     - The snoop budget counted growth of the queue but not its final depth.
+       With a completion bubble in every five cycles a bank serves 0.6
+       snoops per cycle, 32 slots fill, and a snoop spends about 48 cycles
+       in the block.
+     - Misses snoop bound
+     - Ordinary completions get no slot while the bank's snoop queue holds
+       more than eight snoops. The bound is recomputed in the
+       microarchitecture document.
+     - ``race_bound_bubbles`` (fails the bound, see known issues)
+   * - M1
+     - A non-allocating read finds its line busy after an earlier write to
+       the line has committed and been acknowledged. RdCurr marks no line,
+       so it was issued at once and returned host memory, which is older
+       than the committed write.
+     - Stale data
+     - A RdCurr that finds its line busy joins the chain like any other
+       read and is served when it replays.
+     - ``race_rdcurr_busy``, ``coh_random`` seed 2; message model
