@@ -42,10 +42,15 @@ module hwd_flush
   // ===========================================================================
 
   flush_range_t range_q;
+  logic         launch;
+  logic         empty;
   logic         start;
   logic         finish;
 
-  assign start = start_i && !range_q.active;
+  // A range with base above limit holds no line, so it is done without a walk.
+  assign launch = start_i && !range_q.active;
+  assign empty  = !all_i && (base_i > limit_i);
+  assign start  = launch && !empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,14 +169,11 @@ module hwd_flush
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_o <= 1'b0;
-    end else begin
-      done_o <= finish;
-    end
-  end
+  // Done is raised in the cycle before busy falls, so the status register
+  // sets its done bit at the same edge.
+  assign done_o = finish || (launch && empty);
 
   `HWD_ASSERT(a_walk_only_when_busy, flush_valid_o != '0 |-> range_q.active, clk_i, rst_ni)
+  `HWD_ASSERT(a_done_ends_busy, done_o |=> !busy_o, clk_i, rst_ni)
 
 endmodule

@@ -69,12 +69,16 @@ module hwd_regs
   // Access decode
   // ===========================================================================
 
-  logic setup;
-  logic write;
-  logic mapped;
+  logic                setup;
+  logic                write;
+  logic                mapped;
+  logic [ApbAddrW-1:0] reg_addr;
+
+  // address bits 1:0 are ignored
+  assign reg_addr = {apb_paddr_i[ApbAddrW-1:2], 2'b00};
 
   always_comb begin
-    unique case (apb_paddr_i)
+    unique case (reg_addr)
       RegId, RegVersion, RegStatus, RegOccTrk, RegOccSnpVb, RegFlushBaseLo, RegFlushBaseHi,
       RegFlushLimLo, RegFlushLimHi, RegFlushCtrl, RegFlushStatus, RegErrStatus, RegErrFirst,
       RegErrFirstId, RegErrCount, RegIrqEnable, RegIrqStatus: mapped = 1'b1;
@@ -96,16 +100,16 @@ module hwd_regs
   logic write_irq_enable;
   logic write_irq_status;
 
-  assign write_base_lo      = write && (apb_paddr_i == RegFlushBaseLo);
-  assign write_base_hi      = write && (apb_paddr_i == RegFlushBaseHi);
-  assign write_limit_lo     = write && (apb_paddr_i == RegFlushLimLo);
-  assign write_limit_hi     = write && (apb_paddr_i == RegFlushLimHi);
-  assign write_flush_ctrl   = write && (apb_paddr_i == RegFlushCtrl);
-  assign write_flush_status = write && (apb_paddr_i == RegFlushStatus);
-  assign write_err_status   = write && (apb_paddr_i == RegErrStatus);
-  assign write_err_count    = write && (apb_paddr_i == RegErrCount);
-  assign write_irq_enable   = write && (apb_paddr_i == RegIrqEnable);
-  assign write_irq_status   = write && (apb_paddr_i == RegIrqStatus);
+  assign write_base_lo      = write && (reg_addr == RegFlushBaseLo);
+  assign write_base_hi      = write && (reg_addr == RegFlushBaseHi);
+  assign write_limit_lo     = write && (reg_addr == RegFlushLimLo);
+  assign write_limit_hi     = write && (reg_addr == RegFlushLimHi);
+  assign write_flush_ctrl   = write && (reg_addr == RegFlushCtrl);
+  assign write_flush_status = write && (reg_addr == RegFlushStatus);
+  assign write_err_status   = write && (reg_addr == RegErrStatus);
+  assign write_err_count    = write && (reg_addr == RegErrCount);
+  assign write_irq_enable   = write && (reg_addr == RegIrqEnable);
+  assign write_irq_status   = write && (reg_addr == RegIrqStatus);
 
   // ===========================================================================
   // Flush range and control
@@ -210,7 +214,7 @@ module hwd_regs
 
   always_comb begin
     rdata = '0;
-    unique case (apb_paddr_i)
+    unique case (reg_addr)
       RegId:          rdata = IdValue;
       RegVersion:     rdata = VersionValue;
       RegStatus: begin
