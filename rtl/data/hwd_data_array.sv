@@ -24,7 +24,7 @@ module hwd_data_array
   output fill_done_t   [NumDataLanes-1:0]       fill_done_o,
   output logic                                  fill_stall_o,
 
-  // commit register
+  // commit buffer
   input  logic         [NumPorts-1:0]           resend_valid_i,
   input  resend_line_t [NumPorts-1:0]           resend_i,
   output logic                                  commit_loaded_o
@@ -50,14 +50,19 @@ module hwd_data_array
   } d1_op_t;
 
   // ===========================================================================
-  // Commit register
+  // Commit buffer
   // ===========================================================================
 
-  resend_line_t commit_q;
-  resend_line_t resend_sel;
-  logic         commit_loaded_q;
-  logic         commit_full_q;
-  logic         commit_use;
+  // Resent lines arrive in the order the slice requested them, because every
+  // port returns a resend a fixed two cycles after its handshake. The slice
+  // keeps the same load pointer and names the entry in the completion op.
+  resend_line_t [CommitDepth-1:0] commit_q;
+  logic         [CommitDepth-1:0] commit_full_q;
+  commit_idx_t                    commit_ptr_q;
+  resend_line_t                   resend_sel;
+  logic                           resend_any;
+  logic                           commit_loaded_q;
+  logic                           commit_use;
 
   always_comb begin
     resend_sel = '0;
@@ -68,25 +73,29 @@ module hwd_data_array
     end
   end
 
+  assign resend_any = |resend_valid_i;
   assign commit_use = op_valid_i && op_i.use_commit && (op_i.op != DataRead);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_loaded_q <= 1'b0;
-      commit_full_q   <= 1'b0;
+      commit_full_q   <= '0;
+      commit_ptr_q    <= '0;
     end else begin
-      commit_loaded_q <= |resend_valid_i;
-      if (|resend_valid_i) begin
-        commit_full_q <= 1'b1;
-      end else if (commit_use) begin
-        commit_full_q <= 1'b0;
+      commit_loaded_q <= resend_any;
+      if (commit_use) begin
+        commit_full_q[op_i.commit_idx] <= 1'b0;
+      end
+      if (resend_any) begin
+        commit_full_q[commit_ptr_q] <= 1'b1;
+        commit_ptr_q                <= commit_ptr_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (|resend_valid_i) begin
-      commit_q <= resend_sel;
+    if (resend_any) begin
+      commit_q[commit_ptr_q] <= resend_sel;
     end
   end
 
@@ -104,8 +113,8 @@ module hwd_data_array
 
   assign op_write = op_valid_i && (op_i.op == DataWrite);
   assign op_d1    = op_valid_i && ((op_i.op == DataRead) || (op_i.op == DataMerge));
-  assign op_data  = op_i.use_commit ? commit_q.data : op_i.data;
-  assign op_be    = op_i.use_commit ? commit_q.be : op_i.be;
+  assign op_data  = op_i.use_commit ? commit_q[op_i.commit_idx].data : op_i.data;
+  assign op_be    = op_i.use_commit ? commit_q[op_i.commit_idx].be : op_i.be;
 
   always_comb begin
     op_way_hit = '0;
@@ -118,8 +127,8 @@ module hwd_data_array
   // D1 stage
   // ===========================================================================
 
-  // The commit register is copied into D1 with the op, so a reload right
-  // after the completion op cannot change the line being merged.
+  // The commit entry is copied into D1 with the op, so a reload right after
+  // the completion op cannot change the line being merged.
   logic                  d1_valid_q;
   d1_op_t                d1_op_q;
   logic                  d1_merge;
@@ -292,7 +301,11 @@ module hwd_data_array
   `HWD_ASSERT(a_merge_wb_free, op_valid_i && d1_merge |-> op_i.way != d1_op_q.way, clk_i,
               rst_ni)
   `HWD_ASSERT_ONEHOT0(a_resend_onehot, resend_valid_i, clk_i, rst_ni)
-  `HWD_ASSERT(a_commit_loaded_before_use, commit_use |-> commit_full_q, clk_i, rst_ni)
+  `HWD_ASSERT(a_commit_loaded_before_use, commit_use |-> commit_full_q[op_i.commit_idx], clk_i,
+              rst_ni)
+  `HWD_ASSERT(a_commit_no_reload_in_use, commit_use && resend_any |->
+              op_i.commit_idx != commit_ptr_q, clk_i, rst_ni)
+  `HWD_COVER(c_commit_all_full, &commit_full_q, clk_i, rst_ni)
   `HWD_ASSERT(a_out_has_dst, out_valid_o |-> out_o.dst != DstNone, clk_i, rst_ni)
 
 endmodule

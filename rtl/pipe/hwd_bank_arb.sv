@@ -182,19 +182,20 @@ module hwd_bank_arb
     op_o    = '0;
     wdata_o = '0;
     if (grant_trk) begin
-      op_o.kind      = (trk_op_i.kind == TrkOpComplete) ? OpComplete : OpReplay;
-      op_o.addr      = trk_op_i.addr;
-      op_o.port      = trk_op_i.port;
-      op_o.buf_idx   = trk_op_i.buf_idx;
-      op_o.write     = trk_op_i.write;
-      op_o.full      = trk_op_i.full;
-      op_o.alloc     = (trk_op_i.opcode != D2hRdCurr);
-      op_o.credit    = trk_needs_credit;
-      op_o.may_write = (trk_op_i.kind == TrkOpComplete) && trk_op_i.write;
-      op_o.trk       = trk_op_i.idx;
-      op_o.go_err    = trk_op_i.go_err;
-      op_o.has_way   = trk_op_i.has_way;
-      op_o.way       = trk_op_i.way;
+      op_o.kind       = (trk_op_i.kind == TrkOpComplete) ? OpComplete : OpReplay;
+      op_o.addr       = trk_op_i.addr;
+      op_o.port       = trk_op_i.port;
+      op_o.buf_idx    = trk_op_i.buf_idx;
+      op_o.write      = trk_op_i.write;
+      op_o.full       = trk_op_i.full;
+      op_o.alloc      = (trk_op_i.opcode != D2hRdCurr);
+      op_o.credit     = trk_needs_credit;
+      op_o.may_write  = (trk_op_i.kind == TrkOpComplete) && trk_op_i.write;
+      op_o.trk        = trk_op_i.idx;
+      op_o.go_err     = trk_op_i.go_err;
+      op_o.has_way    = trk_op_i.has_way;
+      op_o.way        = trk_op_i.way;
+      op_o.commit_idx = trk_op_i.commit_idx;
     end else if (grant_snp) begin
       op_o.kind    = OpSnoop;
       op_o.addr    = snp_i.addr;

@@ -385,6 +385,7 @@ module hwd_bank_decide
               data_op.op         = t2_op_i.full ? DataWrite : DataMerge;
               data_op.way        = t2_op_i.way;
               data_op.use_commit = 1'b1;
+              data_op.commit_idx = t2_op_i.commit_idx;
               data_op.dst        = DstNone;
             end else if (t2_op_i.alloc) begin
               row.ways[t2_op_i.way].mesi = MesiS;

@@ -69,6 +69,7 @@ package hwd_pipe_pkg;
     logic        go_err;
     logic        has_way;
     way_t        way;
+    commit_idx_t commit_idx;
   } pipe_op_t;
 
   typedef struct packed {

@@ -52,6 +52,8 @@ package hwd_pkg;
   localparam int unsigned BufIdxW    = 6;
   localparam int unsigned RetryDepth = 4;
   localparam int unsigned LandDepth  = 2;
+  localparam int unsigned CommitDepth = 4;
+  localparam int unsigned CommitIdxW  = $clog2(CommitDepth);
 
   // ===========================================================================
   // Channel FIFOs and link credits
@@ -130,6 +132,7 @@ package hwd_pkg;
   typedef logic [CqidW-1:0]       cqid_t;
   typedef logic [UqidW-1:0]       uqid_t;
   typedef logic [BufIdxW-1:0]     buf_idx_t;
+  typedef logic [CommitIdxW-1:0]  commit_idx_t;
   typedef logic [LineW-1:0]       line_t;
   typedef logic [HalfW-1:0]       half_t;
   typedef logic [LineBytes-1:0]   line_be_t;
@@ -264,17 +267,18 @@ package hwd_pkg;
 
   // D1 access, issued from T2
   typedef struct packed {
-    data_op_e  op;
-    set_t      set;
-    way_t      way;
-    logic      use_commit;
-    data_dst_e dst;
-    port_t     port;
-    buf_idx_t  buf_idx;
-    sdb_idx_t  sdb_idx;
-    vic_idx_t  vic_idx;
-    line_be_t  be;
-    line_t     data;
+    data_op_e    op;
+    set_t        set;
+    way_t        way;
+    logic        use_commit;
+    commit_idx_t commit_idx;
+    data_dst_e   dst;
+    port_t       port;
+    buf_idx_t    buf_idx;
+    sdb_idx_t    sdb_idx;
+    vic_idx_t    vic_idx;
+    line_be_t    be;
+    line_t       data;
   } data_op_t;
 
   // D2 line out
@@ -368,6 +372,7 @@ package hwd_pkg;
     logic        full;
     port_t       port;
     buf_idx_t    buf_idx;
+    commit_idx_t commit_idx;
   } trk_op_t;
 
   // T2 replay outcome

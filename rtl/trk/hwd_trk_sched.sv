@@ -41,9 +41,7 @@ module hwd_trk_sched
   input  logic        [  NumPorts-1:0]        resend_ready_i,
   input  logic                                commit_loaded_i,
   input  logic                                retire_valid_i,
-  input  trk_idx_t                            retire_idx_i,
-  output trk_resend_e                         rs_state_o,
-  output trk_idx_t                            rs_idx_o
+  input  trk_idx_t                            retire_idx_i
 );
 
   `include "hwd_assert.svh"
@@ -59,8 +57,6 @@ module hwd_trk_sched
   trk_idx_t    slot_idx_q;
   logic        op_valid_q;
   trk_op_t     op_q;
-  trk_resend_e rs_state_q;
-  trk_idx_t    rs_idx_q;
 
   logic [TrkPerBank-1:0] free_vec;
   logic [TrkPerBank-1:0] ready_vec;
@@ -68,6 +64,28 @@ module hwd_trk_sched
   logic [TrkPerBank-1:0] urgent_vec;
   logic [TrkPerBank-1:0] replay_vec;
   logic [TrkPerBank-1:0] commit_vec;
+
+  // commit buffer entries, in the data array's load order
+  logic        [CommitDepth-1:0] cb_busy_q;
+  logic        [CommitDepth-1:0] cb_loaded_q;
+  trk_idx_t    [CommitDepth-1:0] cb_trk_q;
+  commit_idx_t                   cb_req_ptr_q;
+  commit_idx_t                   cb_load_ptr_q;
+  logic        [ TrkPerBank-1:0] cb_held_vec;
+  logic        [ TrkPerBank-1:0] cb_loaded_vec;
+
+  always_comb begin
+    cb_held_vec   = '0;
+    cb_loaded_vec = '0;
+    for (int c = 0; c < CommitDepth; c++) begin
+      if (cb_busy_q[c]) begin
+        cb_held_vec[cb_trk_q[c]] = 1'b1;
+      end
+      if (cb_busy_q[c] && cb_loaded_q[c]) begin
+        cb_loaded_vec[cb_trk_q[c]] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < TrkPerBank; i++) begin
@@ -81,8 +99,7 @@ module hwd_trk_sched
                   (ctl_i[i].got_go || (rec_i[i].opcode == D2hRdCurr)) &&
                   trk_halves_done(ctl_i[i].rcv, ctl_i[i].wr, rec_i[i].has_way,
                                   rec_i[i].opcode);
-      write_done = (ctl_i[i].state == TrkCommit) && (rs_state_q == RsLoaded) &&
-                   (rs_idx_q == trk_idx_t'(i));
+      write_done = (ctl_i[i].state == TrkCommit) && cb_loaded_vec[i];
 
       free_vec[i]   = (ctl_i[i].state == TrkFree);
       ready_vec[i]  = (ctl_i[i].state == TrkReady) &&
@@ -90,7 +107,7 @@ module hwd_trk_sched
       done_vec[i]   = (read_done || write_done) && !held;
       urgent_vec[i] = done_vec[i] && (ctl_i[i].parked || write_done);
       replay_vec[i] = (ctl_i[i].state == TrkReplay) && !held;
-      commit_vec[i] = (ctl_i[i].state == TrkCommit);
+      commit_vec[i] = (ctl_i[i].state == TrkCommit) && !cb_held_vec[i];
     end
   end
 
@@ -196,6 +213,7 @@ module hwd_trk_sched
   logic                  op_load;
   logic                  op_pick_urgent;
   logic                  op_pick_replay;
+  commit_idx_t           op_pick_commit;
 
   // urgent completions, then completions, then replays
   always_comb begin
@@ -219,6 +237,15 @@ module hwd_trk_sched
     .idx_o   (op_pick_idx)
   );
 
+  always_comb begin
+    op_pick_commit = '0;
+    for (int c = 0; c < CommitDepth; c++) begin
+      if (cb_busy_q[c] && (cb_trk_q[c] == op_pick_idx)) begin
+        op_pick_commit = commit_idx_t'(c);
+      end
+    end
+  end
+
   assign op_load = !op_valid_q || op_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -229,20 +256,21 @@ module hwd_trk_sched
     end else if (op_load) begin
       op_valid_q <= op_pick_valid;
       if (op_pick_valid) begin
-        op_q.kind     <= op_pick_replay ? TrkOpReplay : TrkOpComplete;
-        op_q.urgent   <= op_pick_urgent;
-        op_q.idx      <= op_pick_idx;
-        op_q.opcode   <= rec_i[op_pick_idx].opcode;
-        op_q.go_state <= ctl_i[op_pick_idx].go_state;
-        op_q.go_err   <= ctl_i[op_pick_idx].go_err;
-        op_q.addr     <= rec_i[op_pick_idx].addr;
-        op_q.has_way  <= rec_i[op_pick_idx].has_way;
-        op_q.way      <= rec_i[op_pick_idx].way;
-        op_q.write    <= rec_i[op_pick_idx].write;
-        op_q.full     <= rec_i[op_pick_idx].full;
-        op_q.port     <= rec_i[op_pick_idx].port;
-        op_q.buf_idx  <= rec_i[op_pick_idx].buf_idx;
-        op_ptr_q      <= op_pick_idx + 1'b1;
+        op_q.kind       <= op_pick_replay ? TrkOpReplay : TrkOpComplete;
+        op_q.urgent     <= op_pick_urgent;
+        op_q.idx        <= op_pick_idx;
+        op_q.opcode     <= rec_i[op_pick_idx].opcode;
+        op_q.go_state   <= ctl_i[op_pick_idx].go_state;
+        op_q.go_err     <= ctl_i[op_pick_idx].go_err;
+        op_q.addr       <= rec_i[op_pick_idx].addr;
+        op_q.has_way    <= rec_i[op_pick_idx].has_way;
+        op_q.way        <= rec_i[op_pick_idx].way;
+        op_q.write      <= rec_i[op_pick_idx].write;
+        op_q.full       <= rec_i[op_pick_idx].full;
+        op_q.port       <= rec_i[op_pick_idx].port;
+        op_q.buf_idx    <= rec_i[op_pick_idx].buf_idx;
+        op_q.commit_idx <= op_pick_commit;
+        op_ptr_q        <= op_pick_idx + 1'b1;
       end
     end else if ((op_q.kind == TrkOpComplete) && ctl_i[op_q.idx].parked) begin
       // A snoop that parks on an offered op raises it in place, because the
@@ -258,14 +286,18 @@ module hwd_trk_sched
   // Write line resend
   // ===========================================================================
 
+  // An entry is reserved when its request is picked and freed when the
+  // completion that merges it retires. Entries are taken strictly in ring
+  // order to match the data array, so a late retire holds back the ring.
   logic [TrkPerBank-1:0] rs_class;
+  logic [TrkPerBank-1:0] rs_parked;
   logic [  NumPorts-1:0] rs_valid_q;
   buf_idx_t              rs_buf_q;
-  port_t                 rs_port_q;
   trk_idx_t              rs_ptr_q;
   logic                  rs_pick_valid;
   trk_idx_t              rs_pick_idx;
-  logic [TrkPerBank-1:0] rs_parked;
+  logic                  rs_fire;
+  logic                  rs_load;
 
   // trackers with a parked snoop first
   always_comb begin
@@ -284,51 +316,53 @@ module hwd_trk_sched
     .idx_o   (rs_pick_idx)
   );
 
+  assign rs_fire = |(rs_valid_q & resend_ready_i);
+  assign rs_load = (!(|rs_valid_q) || rs_fire) && !cb_busy_q[cb_req_ptr_q] && rs_pick_valid;
+
+  // request to the port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rs_state_q <= RsIdle;
-      rs_idx_q   <= '0;
-      rs_port_q  <= '0;
       rs_valid_q <= '0;
       rs_buf_q   <= '0;
       rs_ptr_q   <= '0;
+    end else if (rs_load) begin
+      rs_valid_q <= NumPorts'(1) << rec_i[rs_pick_idx].port;
+      rs_buf_q   <= rec_i[rs_pick_idx].buf_idx;
+      rs_ptr_q   <= rs_pick_idx + 1'b1;
+    end else if (rs_fire) begin
+      rs_valid_q <= '0;
+    end
+  end
+
+  // commit buffer entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cb_busy_q     <= '0;
+      cb_loaded_q   <= '0;
+      cb_trk_q      <= '0;
+      cb_req_ptr_q  <= '0;
+      cb_load_ptr_q <= '0;
     end else begin
-      case (rs_state_q)
-        RsIdle: begin
-          if (rs_pick_valid) begin
-            rs_state_q <= RsReq;
-            rs_idx_q   <= rs_pick_idx;
-            rs_port_q  <= rec_i[rs_pick_idx].port;
-            rs_valid_q <= NumPorts'(1) << rec_i[rs_pick_idx].port;
-            rs_buf_q   <= rec_i[rs_pick_idx].buf_idx;
-            rs_ptr_q   <= rs_pick_idx + 1'b1;
-          end
+      for (int c = 0; c < CommitDepth; c++) begin
+        if (retire_valid_i && cb_busy_q[c] && (cb_trk_q[c] == retire_idx_i)) begin
+          cb_busy_q[c]   <= 1'b0;
+          cb_loaded_q[c] <= 1'b0;
         end
-        RsReq: begin
-          if (resend_ready_i[rs_port_q]) begin
-            rs_state_q <= RsWait;
-            rs_valid_q <= '0;
-          end
-        end
-        RsWait: begin
-          if (commit_loaded_i) begin
-            rs_state_q <= RsLoaded;
-          end
-        end
-        RsLoaded: begin
-          if (retire_valid_i && (retire_idx_i == rs_idx_q)) begin
-            rs_state_q <= RsIdle;
-          end
-        end
-        default: rs_state_q <= RsIdle;
-      endcase
+      end
+      if (rs_load) begin
+        cb_busy_q[cb_req_ptr_q] <= 1'b1;
+        cb_trk_q[cb_req_ptr_q]  <= rs_pick_idx;
+        cb_req_ptr_q            <= cb_req_ptr_q + 1'b1;
+      end
+      if (commit_loaded_i) begin
+        cb_loaded_q[cb_load_ptr_q] <= 1'b1;
+        cb_load_ptr_q              <= cb_load_ptr_q + 1'b1;
+      end
     end
   end
 
   assign resend_valid_o = rs_valid_q;
   assign resend_idx_o   = rs_buf_q;
-  assign rs_state_o     = rs_state_q;
-  assign rs_idx_o       = rs_idx_q;
 
   // ===========================================================================
   // Assertions
@@ -346,14 +380,22 @@ module hwd_trk_sched
   `HWD_ASSERT_STABLE(a_sched_resend_stable, |resend_valid_o, |(resend_valid_o & resend_ready_i),
                      {resend_valid_o, resend_idx_o}, clk_i, rst_ni)
   `HWD_ASSERT_ONEHOT0(a_sched_resend_one, resend_valid_o, clk_i, rst_ni)
-  `HWD_ASSERT(a_sched_resend_state, (|resend_valid_o) == (rs_state_q == RsReq), clk_i, rst_ni)
-  `HWD_ASSERT(a_sched_loaded_expected, commit_loaded_i |-> rs_state_q == RsWait, clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_loaded_expected, commit_loaded_i |->
+              cb_busy_q[cb_load_ptr_q] && !cb_loaded_q[cb_load_ptr_q], clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_retire_loaded, retire_valid_i && cb_held_vec[retire_idx_i] |->
+              cb_loaded_vec[retire_idx_i], clk_i, rst_ni)
   `HWD_ASSERT(a_sched_slot_ready, slot_valid_q |-> ctl_i[slot_idx_q].state == TrkReady,
               clk_i, rst_ni)
   `HWD_ASSERT(a_sched_free_offer, free_valid_q |-> ctl_i[free_idx_q].state == TrkFree,
               clk_i, rst_ni)
-  `HWD_ASSERT(a_sched_resend_owner, rs_state_q != RsIdle |->
-              ctl_i[rs_idx_q].state inside {TrkCommit, TrkComplete}, clk_i, rst_ni)
+  for (genvar c = 0; c < CommitDepth; c++) begin : g_cb_assert
+    `HWD_ASSERT(a_sched_resend_owner, cb_busy_q[c] |->
+                rec_i[cb_trk_q[c]].write &&
+                (ctl_i[cb_trk_q[c]].state inside {TrkCommit, TrkComplete}), clk_i, rst_ni)
+    `HWD_ASSERT(a_sched_loaded_busy, cb_loaded_q[c] |-> cb_busy_q[c], clk_i, rst_ni)
+  end
+  `HWD_ASSERT(a_sched_resend_reserved, |resend_valid_o |->
+              cb_busy_q[cb_req_ptr_q-1'b1] && !cb_loaded_q[cb_req_ptr_q-1'b1], clk_i, rst_ni)
 
   // completion offered only when its conditions hold
   `HWD_ASSERT(a_sched_op_complete_ok, op_valid_o && (op_o.kind == TrkOpComplete) |->
@@ -362,12 +404,14 @@ module hwd_trk_sched
                trk_halves_done(ctl_i[op_o.idx].rcv, ctl_i[op_o.idx].wr, rec_i[op_o.idx].has_way,
                                rec_i[op_o.idx].opcode)) ||
               (rec_i[op_o.idx].write && (ctl_i[op_o.idx].state == TrkCommit) &&
-               ctl_i[op_o.idx].got_go && (rs_state_q == RsLoaded) && (rs_idx_q == op_o.idx)),
+               ctl_i[op_o.idx].got_go && cb_loaded_vec[op_o.idx] &&
+               cb_busy_q[op_o.commit_idx] && (cb_trk_q[op_o.commit_idx] == op_o.idx)),
               clk_i, rst_ni)
   `HWD_ASSERT(a_sched_op_replay_ok, op_valid_o && (op_o.kind == TrkOpReplay) |->
               ctl_i[op_o.idx].state == TrkReplay, clk_i, rst_ni)
 
   `HWD_COVER(c_sched_op_urgent, op_valid_o && op_ready_i && op_o.urgent, clk_i, rst_ni)
+  `HWD_COVER(c_sched_commit_full, &cb_loaded_q, clk_i, rst_ni)
   `HWD_COVER(c_sched_issue_back_to_back, issue_fire_o && $past(issue_fire_o), clk_i, rst_ni)
 
 endmodule

@@ -87,8 +87,6 @@ module hwd_trk_slice
   logic                             issue_fire;
   trk_idx_t                         issue_idx;
   logic                             op_fire;
-  trk_resend_e                      rs_state;
-  trk_idx_t                         rs_idx;
 
   trk_idx_t                         append_tail;
   logic                             retire_succ_valid;
@@ -323,9 +321,7 @@ module hwd_trk_slice
     .resend_ready_i  (resend_ready_i),
     .commit_loaded_i (commit_loaded_i),
     .retire_valid_i  (retire_valid_i),
-    .retire_idx_i    (retire_idx_i),
-    .rs_state_o      (rs_state),
-    .rs_idx_o        (rs_idx)
+    .retire_idx_i    (retire_idx_i)
   );
 
   // ===========================================================================
@@ -476,8 +472,6 @@ module hwd_trk_slice
 
   // occupancy
   `HWD_ASSERT(a_trk_live_count, 32'(live_count_q) == $countones(live_vec), clk_i, rst_ni)
-  `HWD_ASSERT(a_trk_resend_owner, rs_state != RsIdle |-> rec_q[rs_idx].write && live_vec[rs_idx],
-              clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_trk_out_known, {free_valid_o, op_valid_o, d2h_req_valid_o, resend_valid_o,
                     fill_valid_o, rb_fill_valid_o, inrange_live_o, live_count_o}, clk_i, rst_ni)
 

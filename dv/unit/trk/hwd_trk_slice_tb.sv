@@ -204,7 +204,12 @@ module hwd_trk_slice_tb;
 
   t2_pending_t                t2_pending         [         $];
 
-  longint                     commit_due         [         $];
+  typedef struct {
+    longint due;
+    int     trk;
+  } commit_pending_t;
+
+  commit_pending_t            commit_due         [         $];
 
   int                         issue_count        [TrkPerBank];
   trk_op_t                    op_log             [         $];
@@ -293,9 +298,11 @@ module hwd_trk_slice_tb;
     return t;
   endfunction
 
-  function automatic int outstanding_resend();
-    for (int i = 0; i < TrkPerBank; i++) if (model[i].live && model[i].resend_seen) return i;
-    return -1;
+  // a resend holds its commit buffer entry until the tracker retires
+  function automatic int outstanding_resends();
+    int n = 0;
+    for (int i = 0; i < TrkPerBank; i++) if (model[i].live && model[i].resend_seen) n++;
+    return n;
   endfunction
 
   function automatic void expect_err(err_class_e cls, int src, cqid_t cqid);
@@ -385,11 +392,10 @@ module hwd_trk_slice_tb;
         model[f.trk].written[f.half] = 1'b1;
       end
     end
-    if (commit_due.size() > 0 && commit_due[0] <= cycle) begin
-      void'(commit_due.pop_front());
+    if (commit_due.size() > 0 && commit_due[0].due <= cycle) begin
+      commit_pending_t c = commit_due.pop_front();
       commit_loaded = 1'b1;
-      for (int i = 0; i < TrkPerBank; i++)
-      if (model[i].live && model[i].resend_taken && !model[i].committed) model[i].committed = 1'b1;
+      if (c.trk >= 0) model[c.trk].committed = 1'b1;
     end
 
     // host messages, held until taken
@@ -649,9 +655,9 @@ module hwd_trk_slice_tb;
     if (!resend_due(hit))
       fail($sformatf("resend for tracker %0d before GO and its halves were written", hit));
     if (!model[hit].resend_seen) begin
-      int other = outstanding_resend();
-      if (other >= 0 && other != hit)
-        fail($sformatf("resend for tracker %0d while tracker %0d still holds one", hit, other));
+      if (outstanding_resends() >= CommitDepth)
+        fail($sformatf("resend for tracker %0d while %0d resends hold the commit buffer", hit,
+                       outstanding_resends()));
       model[hit].resend_seen = 1'b1;
     end
   endfunction
@@ -800,14 +806,18 @@ module hwd_trk_slice_tb;
     end
 
     if (fire_resend) begin
+      commit_pending_t c;
+      c.trk = -1;
       for (int i = 0; i < TrkPerBank; i++) begin
         if (model[i].live && model[i].a.write && model[i].a.port == fire_resend_port &&
             model[i].a.buf_idx == fire_resend_idx) begin
           model[i].resend_taken = 1'b1;
           resend_log.push_back(i);
+          c.trk = i;
         end
       end
-      commit_due.push_back(cycle + 1 + $urandom_range(3));
+      c.due = cycle + 1 + $urandom_range(3);
+      commit_due.push_back(c);
       progress = 1;
     end
 
@@ -1403,7 +1413,7 @@ module hwd_trk_slice_tb;
            ));
   endtask
 
-  // write resend after GO and written halves, one per slice, parked first
+  // write resend after GO and written halves, parked first
   task automatic test_resend();
     int w1;
     int w2;
@@ -1425,7 +1435,7 @@ module hwd_trk_slice_tb;
     tick(40);
     if (!model[w1].resend_seen) fail("resend not requested after GO and both halves were written");
 
-    // second writer waits for the first completion to retire
+    // a port that holds off the resend delays the second writer
     resend_hold = 1'b1;
     send_go(w2, MesiM);
     send_half(w2, 1);
