@@ -504,7 +504,7 @@ hits S keeps the line in S (busy) until its completion.
 The host answers RdOwn with GO-E, GO-M or GO-I and two halves, and
 RdOwnNoData with GO-E or GO-I and no halves. When GO has arrived and every
 expected half has been written into the way, the tracker asks the port to
-resend the write line into the bank's commit register. The completion then
+resend the write line into the bank's commit buffer. The completion then
 installs the state, merges the resent bytes over the line (which holds the
 host's halves, if any) and sets M, all in one step. GO-I ends the write with
 SLVERR, sets the line to I whatever its state was before, and changes no data
@@ -688,8 +688,8 @@ Same-ID writes to one line                     committed in AW order
 =============================================  ==============================
 
 The write resend is requested only after GO and every expected half has been
-written into the way, so a write waiting for host data never holds its bank's
-commit register. A write whose replay finds the line in E or M requests the
+written into the way, so a write waiting for host data never holds a line of
+its bank's commit buffer. A write whose replay finds the line in E or M requests the
 resend at once.
 
 Shared resources

@@ -24,7 +24,7 @@ Module                 Instances  Function
                                   buffers, per-ID order, retry lists, resend
 ``hwd_bank_pipe``      4          arbiter, tag and state arrays, hit and miss
                                   decision, victim choice, forwards, init
-``hwd_data_array``     4          32 data macros, fill queue, commit register
+``hwd_data_array``     4          32 data macros, fill queue, commit buffer
 ``hwd_trk_slice``      4          64 trackers, GO and data matching, chains
 ``hwd_snoop_eng``      1          32 snoop slots, bank queues, responses
 ``hwd_victim_buf``     1          16 victim lines, write flow, snoop hits
@@ -80,8 +80,8 @@ The arbiter grants one op per cycle in the priority order below.
 ========  ================================================================
 Priority  Op
 ========  ================================================================
-1         tracker op marked urgent (a snoop waits on it, or it holds the
-          commit register)
+1         tracker op marked urgent (a snoop waits on it, or it holds a
+          commit buffer line)
 2         snoop from the bank's snoop queue
 3         completion op. Also one grant in four while snoops wait, but none
           while the bank's snoop queue holds more than 8 snoops
@@ -161,7 +161,7 @@ write buffer, per port          64 lines    8 1R1W 64x64 regfiles, strobes in
 landing registers, per port     2 per bank  flops in front of the read
                                             buffer, plus one set per H2D lane
 retry list, per port and bank   4 requests  flops
-commit register, per bank       1 line      flops
+commit buffer, per bank         4 lines     flops
 snoop data buffer               8 lines     flops
 victim buffer                   16 lines    flops
 H2D Request FIFO                32          ``hwd_fifo``
@@ -196,9 +196,13 @@ A write that takes a tracker needs its line again at completion. The slice
 asks the port for it once the tracker has GO and all expected halves are
 written, or at once for a chained write replay that found the line in E or M.
 The port reads the line from its write buffer ahead of its own issue and
-sends it to the bank's data array, which loads the commit register and pulses
-``commit_loaded``. The completion op is then urgent and merges the commit
-register over the way. One resend per slice is outstanding at a time.
+sends it to the bank's data array, which loads the next line of its
+four-line commit buffer and pulses ``commit_loaded``. Up to four resends per
+slice are outstanding, trackers with a parked snoop first, and a completion
+op names its commit line in ``commit_idx``. The slice and the data array
+each keep their own ring pointer over the buffer. They stay in step because
+every port returns a resent line exactly two cycles after its handshake, so
+lines arrive in request order. A line is freed when its completion retires.
 
 Pipeline and tracker slice
 --------------------------
