@@ -12,3 +12,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/pkg/hwd_pkg.sv"
 // The tag array is 672 bits wide on three 256-bit macros, so the top 96
 // read bits of the last macro are unused.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/common/hwd_sram_sp.sv" -match "*rdata_pad*"
+
+// The shared round-robin arbiter gives both a grant vector and an index, and
+// each user leaves open the form it does not need.
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/axi/hwd_axi_port.sv"
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/chan/hwd_d2h_tx.sv"

@@ -4,8 +4,8 @@ ${HWD_ROOT}/rtl/common/hwd_rst_sync.sv
 ${HWD_ROOT}/rtl/common/hwd_fifo.sv
 ${HWD_ROOT}/rtl/common/hwd_sram_sp.sv
 ${HWD_ROOT}/rtl/common/hwd_rf_1r1w.sv
+${HWD_ROOT}/rtl/common/hwd_rr_arb.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_pkg.sv
-${HWD_ROOT}/rtl/axi/hwd_axi_rr.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_free.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_order.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_step.sv
@@ -34,7 +34,6 @@ ${HWD_ROOT}/rtl/snp/hwd_snoop_dbuf.sv
 ${HWD_ROOT}/rtl/snp/hwd_snoop_eng.sv
 ${HWD_ROOT}/rtl/chan/hwd_credit_tx.sv
 ${HWD_ROOT}/rtl/chan/hwd_credit_rx.sv
-${HWD_ROOT}/rtl/chan/hwd_rr_arb.sv
 ${HWD_ROOT}/rtl/chan/hwd_d2h_tx.sv
 ${HWD_ROOT}/rtl/chan/hwd_h2d_req.sv
 ${HWD_ROOT}/rtl/chan/hwd_h2d_rsp.sv

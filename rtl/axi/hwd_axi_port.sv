@@ -206,7 +206,7 @@ module hwd_axi_port
   logic  load_any;
   bank_t load_bank;
 
-  hwd_axi_rr #(
+  hwd_rr_arb #(
     .NumReq (NumBanks)
   ) u_resend_arb (
     .clk_i   (clk_i),
@@ -214,10 +214,11 @@ module hwd_axi_port
     .req_i   (resend_valid_i),
     .take_i  (resend_any),
     .valid_o (resend_any),
+    .gnt_o   (),
     .idx_o   (resend_bank)
   );
 
-  hwd_axi_rr #(
+  hwd_rr_arb #(
     .NumReq (NumBanks)
   ) u_load_arb (
     .clk_i   (clk_i),
@@ -225,6 +226,7 @@ module hwd_axi_port
     .req_i   (load_req),
     .take_i  (load_any && !resend_any),
     .valid_o (load_any),
+    .gnt_o   (),
     .idx_o   (load_bank)
   );
 

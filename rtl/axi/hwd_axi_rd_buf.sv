@@ -163,7 +163,7 @@ module hwd_axi_rd_buf
   logic                 write_high;
   logic                 write_hit;
 
-  hwd_axi_rr #(
+  hwd_rr_arb #(
     .NumReq (NumSrc)
   ) u_write_arb (
     .clk_i   (clk_i),
@@ -171,6 +171,7 @@ module hwd_axi_rd_buf
     .req_i   ({half_valid, land_valid}),
     .take_i  (write_valid),
     .valid_o (write_valid),
+    .gnt_o   (),
     .idx_o   (write_src)
   );
 
@@ -325,7 +326,7 @@ module hwd_axi_rd_buf
   assign bypass_idx = line_i[bypass_bank].buf_idx;
   assign bypass_rec = line_q[bypass_idx];
 
-  hwd_axi_rr #(
+  hwd_rr_arb #(
     .NumReq (NumIds)
   ) u_r_arb (
     .clk_i   (clk_i),
@@ -333,6 +334,7 @@ module hwd_axi_rd_buf
     .req_i   (head_ready),
     .take_i  (pick),
     .valid_o (pick_valid),
+    .gnt_o   (),
     .idx_o   (pick_id)
   );
 

@@ -366,7 +366,7 @@ module hwd_axi_wr
     end
   end
 
-  hwd_axi_rr #(
+  hwd_rr_arb #(
     .NumReq (NumIds)
   ) u_b_arb (
     .clk_i   (clk_i),
@@ -374,6 +374,7 @@ module hwd_axi_wr
     .req_i   (head_ready),
     .take_i  (b_load),
     .valid_o (pick_valid),
+    .gnt_o   (),
     .idx_o   (pick_id)
   );
 

@@ -68,15 +68,22 @@ module hwd_d2h_tx
     .avail_o  (req_credit)
   );
 
+  logic [NumReqSrc-1:0] req_pick;
+  logic                 req_any;
+
   hwd_rr_arb #(
     .NumReq (NumReqSrc)
   ) u_req_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (req_valid),
-    .enable_i (req_credit),
-    .gnt_o    (req_gnt)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .req_i   (req_valid),
+    .take_i  (req_credit && req_any),
+    .valid_o (req_any),
+    .gnt_o   (req_pick),
+    .idx_o   ()
   );
+
+  assign req_gnt = req_credit ? req_pick : '0;
 
   always_comb begin
     req_sel = '0;
