@@ -453,6 +453,7 @@ AXI request              Line state              Outcome
 =======================  ======================  ============================
 read                     S, E or M               hit, no message
 read, allocating         I (miss)                way allocated, RdShared
+read, allocating, owned  I (miss)                way allocated, RdOwn
 read, non-allocating     I (miss)                no way, RdCurr
 write, partial line      E or M                  merge at once, line to M
 write, partial line      S or I                  RdOwn
@@ -460,7 +461,11 @@ write, all 64 strobes    E or M                  write at once, line to M
 write, all 64 strobes    S or I                  RdOwnNoData
 =======================  ======================  ============================
 
-A read allocates when ``cache[1]`` is 1 and ``cache[3:2]`` is not 0.
+A read allocates when ``cache[1]`` is 1 and ``cache[3:2]`` is not 0. An
+allocating read is owned when its port's bit of ``PORT_CTRL.own_read`` was
+set in the cycle its AR was accepted. The bit applies to the whole burst, and
+a change of the bit affects only bursts accepted after the register write
+completes.
 Every write allocates. A line request to a busy line (one with a live
 tracker chain), allocating or not, is placed behind that chain and is decided
 by the table above when the chain reaches it. A line request to a line held
@@ -476,6 +481,14 @@ halves, in any order. Each half is written into the way and into the port's
 read buffer as it arrives. When GO and both halves are in and written, the
 completion installs the line in S. GO-I installs nothing, leaves the line I
 and returns the read with SLVERR.
+
+An owned read miss sends RdOwn instead. GO-E installs the line in E and
+GO-M in M, GO-I returns the read with SLVERR and leaves no copy, and GO-S is
+an illegal GO state (section on errors). An owned read that hits S, E or M is
+served as a hit and leaves the state unchanged. Its completion waits only
+for the halves to be written and taken by the port, never for the AXI master
+to take R beats. A later write hit on the E line sets M with no message to
+the host.
 
 A non-allocating read that misses sends RdCurr. It takes no way and marks no
 line busy, so several RdCurr requests and one chain may be outstanding for a
@@ -523,10 +536,8 @@ entry whose CQID is 256 plus its index. The host answers with WritePull
 (carrying the host's UQID), the block sends the line on D2H Data with that
 UQID, and the host completes with Cmp, which frees the entry. The pull data
 has all 64 byte enables set, or none when a snoop took the line from the entry
-first. A CleanEvict is pulled the same way as a DirtyEvict. Note that reads
-install S and every write completes in M, so with the flows above no line
-reaches E and no CleanEvict is sent. An eviction
-request needs a D2H Request credit like any other request and takes its turn
+first. A CleanEvict is pulled the same way as a DirtyEvict. Lines reach E
+only through owned reads. An eviction request needs a D2H Request credit like any other request and takes its turn
 in round robin with the trackers' requests.
 
 A line request to a line that sits in the victim buffer allocates a way and a
@@ -617,7 +628,9 @@ Snoops against trackers
 A tracker that holds a way marks its line busy. The tracker at the head of a
 line's chain owns the line from its GO (or from a replay that found the line
 in E or M) until its completion. The outcome of a snoop to a busy line in
-each state of the head tracker is listed below.
+each state of the head tracker is listed below. The rules are the same for
+reads, owned reads and writes. A waiting snoop is answered from the state
+that the completion installs (for a write, M with the written line).
 
 ================================  ==========================================
 Head tracker                      Snoop outcome
@@ -640,8 +653,7 @@ SnpInv gets RspIHitSE and takes the line to I. The later completion of that
 upgrade uses the host's halves (RdOwn) or the full resent line (RdOwnNoData),
 never the copy the snoop removed.
 
-A waiting snoop keeps its slot but holds no snoop data buffer line. Its
-40-cycle response budget counts from the arrival of the last GO or half that
+A waiting snoop keeps its slot. Its 40-cycle response budget counts from the arrival of the last GO or half that
 its tracker waits on. A GO and a snoop to the same line that arrive in the
 same cycle are handled GO first.
 
@@ -709,11 +721,10 @@ completions while snoops wait     one lookup in four, none while the bank
 D2H Request                       round robin over the 4 banks' trackers and
                                   the victim buffer
 D2H Data                          snoop data before write pull data
-snoops of one bank                arrival order. A snoop that waited on a
-                                  tracker goes first when released
-snoop data buffer                 8 lines, taken when a snoop enters a bank
-                                  lookup, given back on wait or on a
-                                  response without data
+snoops of one bank                arrival order. A snoop that waits on a
+                                  tracker is answered by that tracker's
+                                  completion
+snoop data buffer                 one line per snoop slot, never waited for
 ================================  ==========================================
 
 Host and Link Ordering Rules
@@ -849,7 +860,7 @@ of the block. The map is listed below.
 Offset      Register             Access  Reset        Description
 ==========  ===================  ======  ===========  ========================
 ``0x000``   ``ID``               RO      0x4844434F   block identifier
-``0x004``   ``VERSION``          RO      0x00010000   version
+``0x004``   ``VERSION``          RO      0x00010100   version
 ``0x008``   ``STATUS``           RO      0x00000000   init, flush, error
 ``0x00C``   ``OCC_TRK``          RO      0x00000000   live trackers
 ``0x010``   ``OCC_SNP_VB``       RO      0x00000000   live slots and victims
@@ -865,6 +876,7 @@ Offset      Register             Access  Reset        Description
 ``0x04C``   ``ERR_COUNT``        RO/WC   0x00000000   error count
 ``0x050``   ``IRQ_ENABLE``       RW      0x00000000   interrupt enables
 ``0x054``   ``IRQ_STATUS``       W1C     0x00000000   interrupt status
+``0x060``   ``PORT_CTRL``        RW      0x00000000   per-port read mode
 ==========  ===================  ======  ===========  ========================
 
 Every other offset from 0x000 to 0xFFC answers with ``pslverr``.
@@ -901,6 +913,7 @@ Register              Bits    Access  Field
 ``IRQ_ENABLE``        1       RW      ``flush`` interrupt enable
 ``IRQ_STATUS``        0       W1C     ``error``, set by every error event
 ``IRQ_STATUS``        1       W1C     ``flush``, set when a flush completes
+``PORT_CTRL``         3:0     RW      ``own_read``, bit ``p`` makes port ``p``'s allocating reads owned
 ====================  ======  ======  ====================================================
 
 ``FLUSH_CTRL`` reads 0. The flush registers may be written at any time, but

@@ -80,7 +80,7 @@ The arbiter grants one op per cycle in the priority order below.
 ========  ================================================================
 Priority  Op
 ========  ================================================================
-1         tracker op marked urgent (a snoop waits on it, or it holds a
+1         tracker op marked urgent (a snoop is parked on it, or it holds a
           commit buffer line)
 2         snoop from the bank's snoop queue
 3         completion op. Also one grant in four while snoops wait, but none
@@ -88,6 +88,11 @@ Priority  Op
 4         chain replay
 5         port requests of the four ports and flush ops, round robin
 ========  ================================================================
+
+A completion that a parked snoop waits on also answers that snoop in the
+same pass, so a parked snoop never enters the pipeline a second time. The
+snoop's slot and opcode are recorded in the tracker when it parks, and T2
+reads them from the slice with the rest of the completing tracker's status.
 
 A read request or read replay also needs a landing credit for its port. Each
 bank keeps two credits per port, takes one at A, gives it back at T2 when the
@@ -100,9 +105,14 @@ Interlocks and forwards
 The pipeline has exactly the interlocks below, all applied at A.
 
 * One bubble for each tag write, because the tag SRAM is single-port and the
-  write takes it for one cycle.
+  write takes it for one cycle. Only a miss that installs a new line writes
+  a tag. Chain handovers and completions write the state row alone, because
+  the tracker pointer is held there.
 * One bubble after a partial merge, because the merge holds its way's macros
-  for two cycles.
+  for two cycles. Only a write hit in E or M and the commit of a chained
+  write that replayed on an owned line merge over the data array. Every
+  other write completion writes a whole line (see the section on the host
+  half array).
 * One bubble when the oldest fill half has waited 4 cycles for its macro.
 * An op waits while an op to the same set with a data write is in flight,
   until the write is done.
@@ -128,16 +138,22 @@ Arrays and Macros
 
 Each bank holds the arrays below.
 
-======  =================================================  ======================
-Array   Organization                                       Implementation
-======  =================================================  ======================
-Tag     256 sets of 16 x (36-bit tag, 6-bit tracker        3 single-port
-        pointer), 672 bits                                 256x256 macros
-State   256 sets of 16 x (MESI, busy) and 15 pLRU bits,    2 1R1W 128x64
-        63 bits                                            regfiles
-Data    one macro per way and half, addressed by set       32 single-port
+==========  =============================================  ======================
+Array       Organization                                   Implementation
+==========  =============================================  ======================
+Tag         256 sets of 16 x 36-bit tag, 576 bits          3 single-port
                                                            256x256 macros
-======  =================================================  ======================
+State       256 sets of 16 x (MESI, busy, 6-bit tracker    6 1R1W 128x64
+            pointer) and 15 pLRU bits, 159 bits            regfiles
+Data        one macro per way and half, addressed by set   32 single-port
+                                                           256x256 macros
+Host half   64 trackers x 512 bits                         8 1R1W 64x64
+                                                           regfiles
+==========  =============================================  ======================
+
+The tracker pointer of a busy way names the head of the line's chain. It is
+part of the state row, so a completion that hands the line to its successor
+rewrites the pointer with the row it writes anyway and costs no bubble.
 
 A line read or full write uses both macros of its way for one cycle. A
 partial merge reads the way, merges in the next cycle and writes back, so it
@@ -145,7 +161,27 @@ holds the way for two cycles. Fill halves wait in a per-bank queue and are
 written in cycles when their macro is not used by a pipeline op.
 
 After reset every bank writes all 256 sets of tag and state to invalid, which
-takes 256 cycles, before it grants any op.
+takes 256 cycles, before it grants any op. The host half array needs no
+initialization, because an entry is read only after both halves of its
+tracker have been written.
+
+Host half array
+---------------
+
+The H2D Data halves of a write tracker (RdOwn) are written into the bank's
+host half array at the tracker's index, not into the data macros. Halves of
+read trackers go to the data macros as before. The two lanes can write both
+halves of a line in one cycle, and two halves of the same position wait one
+cycle in the fill queue.
+
+A write completion reads the host half array at A with its tracker index and
+the commit buffer line at T2. The line it writes is the resent bytes where
+their byte enables are set and the host's bytes elsewhere, so it is a whole
+line write (``DataWrite``) with no read of the macros and no merge bubble. A
+completion with all 64 byte enables (RdOwnNoData) ignores the array. Only a
+chained write that replayed on a line in E or M has no host halves, and it
+merges over the way with one bubble.
+
 
 Buffers
 =======
@@ -161,8 +197,8 @@ write buffer, per port          64 lines    8 1R1W 64x64 regfiles, strobes in
 landing registers, per port     2 per bank  flops in front of the read
                                             buffer, plus one set per H2D lane
 retry list, per port and bank   4 requests  flops
-commit buffer, per bank         4 lines     flops
-snoop data buffer               8 lines     flops
+commit buffer, per bank         16 lines    flops
+snoop data buffer               32 lines    flops, one per snoop slot
 victim buffer                   16 lines    flops
 H2D Request FIFO                32          ``hwd_fifo``
 H2D Response FIFO               32          ``hwd_fifo``
@@ -195,14 +231,18 @@ Write resend
 A write that takes a tracker needs its line again at completion. The slice
 asks the port for it once the tracker has GO and all expected halves are
 written, or at once for a chained write replay that found the line in E or M.
-The port reads the line from its write buffer ahead of its own issue and
-sends it to the bank's data array, which loads the next line of its
-four-line commit buffer and pulses ``commit_loaded``. Up to four resends per
-slice are outstanding, trackers with a parked snoop first, and a completion
-op names its commit line in ``commit_idx``. The slice and the data array
-each keep their own ring pointer over the buffer. They stay in step because
-every port returns a resent line exactly two cycles after its handshake, so
-lines arrive in request order. A line is freed when its completion retires.
+The slice picks any free line of the bank's 16-line commit buffer and names
+it in the request (``resend_req_t``). The port reads the line from its write
+buffer ahead of its own issue and returns it, with the commit line index, to
+the bank's data array, which loads that line and pulses ``commit_loaded``
+with the index. Trackers with a parked snoop are asked for first. A line is
+freed when its completion retires, in any order.
+
+The slice starts at most one resend per cycle and the round trip from the
+request to the retire of the completion is about 10 cycles (request
+register, port handshake, two cycles in the port, load, slice update, op
+register, A, T1, T2). Sixteen lines therefore cover the round trip, and a
+bank sustains one write completion per cycle.
 
 Pipeline and tracker slice
 --------------------------
@@ -215,20 +255,28 @@ busy when its line is idle, but it joins the chain when its line is busy, so
 that it cannot return data older than a write committed ahead of it. The slice issues its D2H requests with CQID ``{bank, index}``
 through the shared arbiter and matches GO and halves by index. It offers one
 op at a time, urgent first, then completions, then replays. At T2 the pipeline
-installs the state, queries the slice for a successor, hands the tag pointer
-over or clears busy, and pulses retire. Snoops query the head's status
-(``live``, ``owned``, ``succ_valid``, ``succ``) combinationally at T2 and park
-on an owned head.
+installs the state, queries the slice for a successor and for a parked snoop,
+hands the pointer in the state row over or clears busy, answers the parked
+snoop and pulses retire. Snoops query the head's status (``live``,
+``owned``, ``succ_valid``, ``succ``) combinationally at T2 and park on an
+owned head, and the park (``trk_park_t``) records the snoop's slot and
+opcode in the head tracker. A tracker holds at most one parked snoop, because
+the engine presents one snoop per line at a time.
 
 Pipeline and snoop engine
 -------------------------
 
-The engine presents the head of each bank's queue with a reserved snoop data
-buffer line. At T2 the pipeline returns the result: the response, whether
-data follows from the cache or from a victim entry, or a park. A parked snoop
-gives its buffer line back and is presented again, first in its bank, after
-its tracker retires. The engine sends the response and then the data, and
-frees the slot, which returns an H2D Request credit.
+The engine presents the head of each bank's queue. Every slot owns one line
+of the snoop data buffer, so presentation never waits for a buffer line. At
+T2 the pipeline returns the result: the response, whether data follows from
+the cache or from a victim entry, or a park. A parked snoop stays in its slot
+until the completion of its tracker reaches T2. That completion returns the
+snoop's result for the parked slot, taken from the state it has just
+installed, by the snoop table. When the result carries data the completion's
+data op sends the written line (or, for an ownership read installed in M,
+the line read from its way) to the slot's buffer line at D2. The engine then
+sends the response and the data and frees the slot, which returns an H2D
+Request credit.
 
 Pipeline and victim buffer
 --------------------------
@@ -236,8 +284,42 @@ Pipeline and victim buffer
 Each bank searches the victim buffer combinationally with its registered T1
 address. The buffer offers four distinct free entries, one per bank, and a
 bank allocates its entry at T2. The line follows from the data array two
-cycles later. The entry sends CleanEvict or DirtyEvict, answers WritePull with
-the line and frees on Cmp with a release pulse.
+cycles later. The entry sends CleanEvict (E) or DirtyEvict (M), answers
+WritePull with the line and all 64 byte enables, and frees on Cmp with a
+release pulse.
+
+A bank that refuses a port request for want of a victim entry pulses
+``vb_want``. The buffer keeps a want flag per bank and, while fewer free
+entries than wanting banks exist, holds each free entry for one wanting bank
+in round-robin order instead of rotating it over all banks. A held entry is
+offered only to its bank until that bank allocates an entry or 64 cycles
+pass with no further refusal from it. The refused request is retried after
+the release's retry kick, so it finds its entry held. A concurrent assertion
+checks that a bank with its want flag set allocates an entry within 64
+cycles of an entry being held for it, unless it drops its want.
+
+Ownership Reads
+===============
+
+Each port has a bit in ``PORT_CTRL``, reset to 0. An allocating read burst
+accepted while its port's bit is set carries ``own`` in every line request,
+and a miss then sends RdOwn instead of RdShared. The bit is sampled at AR
+acceptance, so a change affects only bursts accepted afterwards. GO-E
+installs E, GO-M installs M, and GO-I completes the read with SLVERR and
+installs nothing. GO-S is illegal for RdOwn and is logged and completed as
+GO-I. A read that hits S, E or M is served as a hit and keeps the line's
+state, and a chained ownership read that replays on a valid line is served
+the same way. A non-allocating read is unaffected.
+
+The halves of an ownership read go to the data macros and the read buffer
+like those of RdShared, and the completion waits only for them to be written
+and taken into the port's landing registers, never for the AXI master to
+take R beats. A snoop that meets an ownership read after its GO and before
+its completion parks on it, as on a write, and the completion answers it from
+the installed state: RspSHitSE or RspIHitSE for E, and for M the forwarded
+line read from the way. A later write hit on the E line commits at once and
+sets M with no message. E lines leave by CleanEvict, through eviction or a
+flush, and snoops on E victim entries are answered by the victim table.
 
 Budgets
 =======
@@ -279,34 +361,59 @@ margin for unit registers                       2
 total                                           12
 ==============================================  ======
 
-Under load the wait in the bank queue is added. The service rate of a bank
-for snoops depends on how many snoops it holds, because of the backlog rule.
+Under load the wait in the bank queue is added. The pipeline costs that
+remain while snoops wait are listed below.
 
-While the queue holds 8 snoops or fewer, completions take one grant in four.
-A completion can cost three cycles (its own slot, a tag write bubble for the
-handover and a merge bubble). A fill stall adds at most one bubble in five
-cycles, because a stall needs a half that has waited 4 cycles and the bubble
-frees every macro for the halves that wait. Three snoops then take at most
-3 + 3 + 1.5 = 7.5 cycles, a rate of 0.4 per cycle, and the queue of 8 drains
-in 20 cycles. The snoop is answered within 12 + 20 = 32 cycles.
+=============================================  ===============================
+Op                                             Cost in bank cycles
+=============================================  ===============================
+snoop, any outcome                             1 (state row only)
+completion answering a parked snoop            1 (state row, whole line
+                                               write or read, no tag write)
+chained write commit on an owned line          2 (merge bubble)
+ordinary completion                            1, one grant in four, none
+                                               while more than 8 snoops wait
+fill stall                                     at most 1 in every 5 cycles
+port request, flush op, replay                 none granted while snoops
+                                               wait
+=============================================  ===============================
+
+While the queue holds 8 snoops or fewer, completions take one grant in four
+and cost at most two cycles each, and a fill stall adds at most one bubble in
+five cycles. Three snoops then take at most 3 + 2 + 1.25 = 6.25 cycles, a
+rate of 0.48 per cycle, and the queue of 8 drains in 17 cycles. The snoop is
+answered within 12 + 17 = 29 cycles.
 
 While the queue holds more than 8 snoops, only urgent completions take
-grants, and each of those belongs to a parked snoop, whose budget is counted
-separately from its last GO or half. The snoops themselves write only the
-state regfile, so they add no tag write bubble and no merge bubble. Only fill
-stalls remain, and the rate is at least 1 - 1/5 = 0.8 snoops per cycle.
+grants besides snoops. Every urgent completion either answers a parked snoop
+or retires a commit buffer line. With all 32 slots occupied, at most 31
+snoops and parked completions lie ahead of any snoop, and with only fill
+stalls left the bank serves at least 0.8 ops per cycle. At least 7 of those
+31 are already past T2 or still in the ingress stages (0.8 x 9 cycles), so a
+snoop waits at most 24 / 0.8 = 30 cycles in the queue and is answered after
+about 30 + 9 = 39 cycles. Commit buffer completions without a parked snoop
+are bounded by the 16 lines and are already counted among the 31 ops in the
+worst case only while they hold lines, so the figure keeps one cycle of
+margin.
 
-The worst case puts all 32 slots on one bank and refills each slot as soon
-as it frees. With every slot occupied and a service rate of 0.8, a snoop
-spends on average 32 / 0.8 = 40 cycles in the block, which includes the fixed
-path. A snoop arriving behind a full queue sees at most 31 snoops ahead,
-minus those already past T2 or still in the ingress stages, which at 0.8 per
-cycle is at least 0.8 x 9 = 7. It waits 24 / 0.8 = 30 cycles in the queue and
-is answered after about 30 + 9 = 39 cycles.
+A parked snoop's budget starts at the last GO or half its tracker waits on.
+From there the tracker needs the fill write, the resend (request register,
+port handshake, two port cycles, load), the op register and A, T1 and T2,
+about 12 cycles, and the response then leaves in 2 more. The slice offers
+one completion per cycle, a write completion costs one bank cycle, and H2D
+Data delivers at most one line per cycle, so completions in one bank keep up
+with the host's data and the queue of urgent completions does not grow. The
+worst case is 32 snoops parked in one bank on trackers whose last halves
+arrive back to back. The last of them is answered about 14 cycles after its
+last half plus the cycles lost to fill stalls and to the one grant in four
+that ordinary work may take while fewer than 9 snoops wait, at most 14 x 0.45
+= 7, which is 21 cycles and inside the limit of 40. Only a chained write
+commit on an owned line costs a second cycle, and 32 of them in a row on one
+way would add up to 32 cycles. Such a commit has no host data, and its budget
+starts when its predecessor retires, so the 32 would have to be the heads of
+32 chains whose predecessors all retire in one cycle, which one completion
+per cycle cannot produce.
 
-The bound therefore holds with one cycle of margin in the worst case, and
-only if a fill stall bubble drains every half that is due. A fill path that
-needs more than one bubble per five cycles breaks it. Forwarded data leaves
-D2 two cycles after T2 and is sent within 3 cycles of its response, inside
-the limit of 8. Data from a victim entry is read from the buffer registers
-directly and takes the same time.
+Forwarded data leaves D2 two cycles after T2 and is sent within 3 cycles of
+its response, inside the limit of 8. Data from a victim entry is read from
+the buffer registers directly and takes the same time.

@@ -42,7 +42,7 @@ package hwd_pkg;
   localparam int unsigned CqidW        = 9;
   localparam int unsigned NumSnpSlots  = 32;
   localparam int unsigned SnpSlotW     = $clog2(NumSnpSlots);
-  localparam int unsigned SnpDataLines = 8;
+  localparam int unsigned SnpDataLines = NumSnpSlots;
   localparam int unsigned SnpDataIdxW  = $clog2(SnpDataLines);
   localparam int unsigned SnpBacklog   = 8;
   localparam int unsigned UqidW        = 12;
@@ -52,7 +52,7 @@ package hwd_pkg;
   localparam int unsigned BufIdxW    = 6;
   localparam int unsigned RetryDepth = 4;
   localparam int unsigned LandDepth  = 2;
-  localparam int unsigned CommitDepth = 4;
+  localparam int unsigned CommitDepth = 16;
   localparam int unsigned CommitIdxW  = $clog2(CommitDepth);
 
   // ===========================================================================
@@ -227,6 +227,7 @@ package hwd_pkg;
   typedef struct packed {
     logic       write;
     logic       alloc;
+    logic       own;
     logic       full;
     buf_idx_t   buf_idx;
     line_addr_t addr;
@@ -292,7 +293,9 @@ package hwd_pkg;
   } data_out_t;
 
   // H2D Data half on its way into a way
+  // a write tracker's half goes to the host half array, others to the way
   typedef struct packed {
+    logic     write;
     set_t     set;
     way_t     way;
     trk_idx_t trk;
@@ -305,10 +308,17 @@ package hwd_pkg;
     logic     half;
   } fill_done_t;
 
+  // write line asked for again, into a named commit line
+  typedef struct packed {
+    buf_idx_t    buf_idx;
+    commit_idx_t commit_idx;
+  } resend_req_t;
+
   // write line sent again for its commit
   typedef struct packed {
-    line_be_t be;
-    line_t    data;
+    commit_idx_t commit_idx;
+    line_be_t    be;
+    line_t       data;
   } resend_line_t;
 
   // H2D Data half on its way into a read buffer
@@ -387,13 +397,23 @@ package hwd_pkg;
     d2h_req_op_e opcode;
   } trk_replay_t;
 
-  // T2 lookup of a chain head
+  // T2 lookup of a chain head, or of a completing tracker
   typedef struct packed {
-    logic     live;
-    logic     owned;
-    logic     succ_valid;
-    trk_idx_t succ;
+    logic        live;
+    logic        owned;
+    logic        succ_valid;
+    trk_idx_t    succ;
+    logic        parked;
+    snp_slot_t   snp_slot;
+    h2d_req_op_e snp_op;
   } trk_status_t;
+
+  // T2 park of a snoop on an owning head
+  typedef struct packed {
+    trk_idx_t    idx;
+    snp_slot_t   slot;
+    h2d_req_op_e opcode;
+  } trk_park_t;
 
   // ===========================================================================
   // Victim buffer
@@ -513,9 +533,10 @@ package hwd_pkg;
   localparam logic [ApbAddrW-1:0] RegErrCount    = 12'h04C;
   localparam logic [ApbAddrW-1:0] RegIrqEnable   = 12'h050;
   localparam logic [ApbAddrW-1:0] RegIrqStatus   = 12'h054;
+  localparam logic [ApbAddrW-1:0] RegPortCtrl    = 12'h060;
 
   localparam logic [31:0] IdValue      = 32'h4844_434F;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0100;
 
   localparam int unsigned IrqErr   = 0;
   localparam int unsigned IrqFlush = 1;

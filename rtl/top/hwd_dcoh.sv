@@ -125,7 +125,7 @@ module hwd_dcoh
   trk_idx_t     [NumBanks-1:0]                                 trk_query_idx;
   trk_status_t  [NumBanks-1:0]                                 trk_status;
   logic         [NumBanks-1:0]                                 trk_park_valid;
-  trk_idx_t     [NumBanks-1:0]                                 trk_park_idx;
+  trk_park_t    [NumBanks-1:0]                                 trk_park;
   logic         [NumBanks-1:0]                                 trk_req_valid;
   logic         [NumBanks-1:0]                                 trk_req_ready;
   d2h_req_t     [NumBanks-1:0]                                 trk_req;
@@ -139,7 +139,7 @@ module hwd_dcoh
   rb_fill_t     [NumBanks-1:0][NumDataLanes-1:0]               rb_fill;
   logic         [NumBanks-1:0][NumPorts-1:0][NumDataLanes-1:0] brb_fill_ready;
   logic         [NumBanks-1:0][NumPorts-1:0]                   bresend_valid;
-  buf_idx_t     [NumBanks-1:0]                                 bresend_idx;
+  resend_req_t  [NumBanks-1:0]                                 bresend;
   logic         [NumBanks-1:0][NumPorts-1:0]                   bresend_ready;
   logic         [NumBanks-1:0]                                 trk_inrange;
   logic         [NumBanks-1:0][TrkIdxW:0]                      trk_live;
@@ -157,12 +157,14 @@ module hwd_dcoh
   fill_done_t   [NumBanks-1:0][NumDataLanes-1:0]               fill_done;
   logic         [NumBanks-1:0]                                 fill_stall;
   logic         [NumBanks-1:0]                                 commit_loaded;
+  commit_idx_t  [NumBanks-1:0]                                 commit_loaded_idx;
 
   // victim buffer
   line_addr_t   [NumBanks-1:0]                                 vb_search_addr;
   vb_search_t   [NumBanks-1:0]                                 vb_search;
   logic         [NumBanks-1:0]                                 vb_free_valid;
   vic_idx_t     [NumBanks-1:0]                                 vb_free_idx;
+  logic         [NumBanks-1:0]                                 vb_want;
   logic         [NumBanks-1:0]                                 vb_alloc_valid;
   vb_alloc_t    [NumBanks-1:0]                                 vb_alloc;
   logic         [NumBanks-1:0]                                 vb_snoop_valid;
@@ -207,6 +209,7 @@ module hwd_dcoh
   flush_result_t [NumBanks-1:0]                                flush_result;
 
   err_evt_t     [NumErrSrc-1:0]                                err_all;
+  logic         [NumPorts-1:0]                                 own_read;
 
   logic                                                        all_init_done;
 
@@ -251,6 +254,7 @@ module hwd_dcoh
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .init_done_i         (all_init_done),
+      .own_read_i          (own_read[p]),
       .ar_valid_i          (axi_ar_valid_i[p]),
       .ar_ready_o          (axi_ar_ready_o[p]),
       .ar_i                (axi_ar_i[p]),
@@ -281,7 +285,7 @@ module hwd_dcoh
       .fill_i              (rb_fill),
       .fill_ready_o        (rb_fill_ready[p]),
       .resend_valid_i      (resend_valid[p]),
-      .resend_idx_i        (bresend_idx),
+      .resend_i            (bresend),
       .resend_ready_o      (resend_ready[p]),
       .resend_line_valid_o (resend_line_valid[p]),
       .resend_line_o       (resend_line[p])
@@ -326,7 +330,7 @@ module hwd_dcoh
       .trk_query_idx_o      (trk_query_idx[b]),
       .trk_status_i         (trk_status[b]),
       .trk_park_valid_o     (trk_park_valid[b]),
-      .trk_park_idx_o       (trk_park_idx[b]),
+      .trk_park_o           (trk_park[b]),
       .retire_valid_o       (retire_valid[b]),
       .retire_idx_o         (retire_idx[b]),
       .data_op_valid_o      (data_op_valid[b]),
@@ -336,6 +340,7 @@ module hwd_dcoh
       .vb_search_i          (vb_search[b]),
       .vb_free_valid_i      (vb_free_valid[b]),
       .vb_free_idx_i        (vb_free_idx[b]),
+      .vb_want_o            (vb_want[b]),
       .vb_alloc_valid_o     (vb_alloc_valid[b]),
       .vb_alloc_o           (vb_alloc[b]),
       .vb_snoop_valid_o     (vb_snoop_valid[b]),
@@ -366,7 +371,8 @@ module hwd_dcoh
       .fill_stall_o      (fill_stall[b]),
       .resend_valid_i    (bresend_line_valid[b]),
       .resend_i          (bresend_line[b]),
-      .commit_loaded_o   (commit_loaded[b])
+      .commit_loaded_o     (commit_loaded[b]),
+      .commit_loaded_idx_o (commit_loaded_idx[b])
     );
 
     hwd_trk_slice #(
@@ -386,7 +392,7 @@ module hwd_dcoh
       .query_idx_i        (trk_query_idx[b]),
       .status_o           (trk_status[b]),
       .park_valid_i       (trk_park_valid[b]),
-      .park_idx_i         (trk_park_idx[b]),
+      .park_i             (trk_park[b]),
       .retire_valid_i     (retire_valid[b]),
       .retire_idx_i       (retire_idx[b]),
       .d2h_req_valid_o    (trk_req_valid[b]),
@@ -404,11 +410,12 @@ module hwd_dcoh
       .fill_done_valid_i  (fill_done_valid[b]),
       .fill_done_i        (fill_done[b]),
       .commit_loaded_i    (commit_loaded[b]),
+      .commit_loaded_idx_i (commit_loaded_idx[b]),
       .rb_fill_valid_o    (rb_fill_valid[b]),
       .rb_fill_o          (rb_fill[b]),
       .rb_fill_ready_i    (brb_fill_ready[b]),
       .resend_valid_o     (bresend_valid[b]),
-      .resend_idx_o       (bresend_idx[b]),
+      .resend_o           (bresend[b]),
       .resend_ready_i     (bresend_ready[b]),
       .vb_release_valid_i (vb_release_valid),
       .vb_release_idx_i   (vb_release_idx),
@@ -430,6 +437,7 @@ module hwd_dcoh
     .search_o         (vb_search),
     .free_valid_o     (vb_free_valid),
     .free_idx_o       (vb_free_idx),
+    .want_i           (vb_want),
     .alloc_valid_i    (vb_alloc_valid),
     .alloc_i          (vb_alloc),
     .snoop_valid_i    (vb_snoop_valid),
@@ -523,6 +531,7 @@ module hwd_dcoh
     .apb_pready_o         (apb_pready_o),
     .apb_pslverr_o        (apb_pslverr_o),
     .irq_o                (irq_o),
+    .own_read_o           (own_read),
     .trk_req_valid_i      (trk_req_valid),
     .trk_req_ready_o      (trk_req_ready),
     .trk_req_i            (trk_req),
