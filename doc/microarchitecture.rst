@@ -263,6 +263,20 @@ owned head, and the park (``trk_park_t``) records the snoop's slot and
 opcode in the head tracker. A tracker holds at most one parked snoop, because
 the engine presents one snoop per line at a time.
 
+Flush range flag
+----------------
+
+Each slice gives the flush engine one flag, ``inrange_live``, that must be
+high in every cycle in which a live tracker of the slice will install a line
+inside the active flush range. The flag may also be high when no such
+tracker exists, because the slice refreshes its per-tracker range bits one
+entry per cycle. For the first 64 cycles of a flush it is held high, and it
+may stay high for up to 2 cycles after the last such tracker retires. It is
+low from the cycle after a flush ends. The flag is registered, so it is
+still low in the first cycle of a flush, and the flush engine does not read
+it before its set walk has finished. An allocation inside the range raises
+it from the cycle after the allocation.
+
 Pipeline and snoop engine
 -------------------------
 
