@@ -380,6 +380,7 @@ package hwd_pkg;
     way_t        way;
     logic        write;
     logic        full;
+    logic        owned_replay;
     port_t       port;
     buf_idx_t    buf_idx;
     commit_idx_t commit_idx;
