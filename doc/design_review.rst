@@ -13,6 +13,12 @@ Each finding below was shown with a failing case, and the plan was changed
 before the affected RTL was written. The protocol model added one more case
 (M1). No requirement was eased.
 
+A later change of the architecture (snoops answered by their completion, the
+tracker pointer in the state row, the host half array, commit lines by
+index, ownership reads and held victim entries) was reviewed the same way,
+from the requirements and the changed plan only, before its RTL was written.
+Its findings are rows N1 to N8.
+
 2. Findings
 ===========
 
@@ -190,3 +196,72 @@ unless named as unit tests, and models are those of ``make model``.
      - A RdCurr that finds its line busy joins the chain like any other
        read and is served when it replays.
      - ``race_rdcurr_busy``, ``coh_random`` seed 2; message model
+   * - N1
+     - Write completions that hold a commit line ranked as urgent. With write
+       GOs arriving one per cycle in one bank, the slice refills freed lines
+       and these completions take every grant, so a snoop to a clean line
+       waits about 75 cycles.
+     - Misses snoop bound
+     - Only a parked snoop makes a tracker urgent. Commit line holders rank
+       with other completions, and trackers without a parked snoop hold at
+       most 8 of the 16 lines.
+     - ``race_snoop_load``, ``race_bound_bubbles``
+   * - N2
+     - Every parked snoop cost two grants, its own pass and the completion.
+       Thirty-two snoops that park on trackers already holding GO and data,
+       arriving one per cycle in one bank, need 64 grants, and the last is
+       answered 43 to 59 cycles after acceptance.
+     - Misses snoop bound
+     - A snoop presented to a bank is compared with the trackers that own
+       their lines and parks at once without a pipeline pass. Only a snoop
+       meeting a tracker whose op is between A and T2 takes the pipeline.
+     - ``race_park8``, ``race_bound_bubbles``; snoop engine unit test ``park_answer``
+   * - N3
+     - The wait for same-set data writes made each same-set write
+       completion cost three or four cycles, so 16 parked writes in one set
+       were answered 46 cycles after their last halves.
+     - Misses snoop bound, write rate
+     - The wait is removed. Data ops reach the macros at T2 in grant order,
+       and only the merge write-back needs its existing bubble.
+     - ``race_same_set``, ``coh_random``
+   * - N4
+     - One port's write buffer serves resends for four banks in round
+       robin, so a bank whose parked writes came from a busy port gets one
+       resend in four cycles.
+     - Misses snoop bound
+     - A resend for a tracker with a parked snoop is marked urgent and the
+       port serves it first. The write rate is stated per port.
+     - ``race_bound_bubbles``
+   * - N5
+     - An ownership read that gets the illegal GO-S was completed at once.
+       Its index was reused and the late halves were taken as the new
+       tracker's data. A write given GO-I had no stated outcome.
+     - Corruption
+     - A tracker completes only after every half its opcode carries,
+       whatever its GO state. A write with GO-I or an illegal GO asks for
+       no resend, writes no data, sets the line to I and returns SLVERR.
+     - ``own_go_s``, ``own_go_i``, ``err_go_state``, ``go_i``
+   * - N6
+     - Only refused port requests raised the victim want flag, so a flush
+       in a bank without port traffic never got an entry while three other
+       banks kept wanting.
+     - Flush hang
+     - A flush op refused for want of a victim entry raises the flag too.
+     - ``race_victim_fill_set``, ``uc5_flush_traffic``
+   * - N7
+     - Snoop data from a victim entry was read from the entry when sent. A
+       release and reuse of the entry in between would send another line.
+       Snoop data also had no stated priority over pull data.
+     - Corruption, misses data bound
+     - The entry's line is copied into the slot's own buffer line after T2.
+       Snoop data has strict priority on D2H Data.
+     - ``race_victim_snoop``, ``own_snoop_e_victim``
+   * - N8
+     - A snoop that waits on an owned line is answered only after the
+       tracker's data arrives, which can be any time after acceptance.
+     - Target reading
+     - No change. The specification counts a waiting snoop's budget from
+       its tracker's last GO or half. In the acceptance case of the first
+       use case the host holds D2H Request back, so no snoop waits on a
+       tracker there.
+     - ``race_snoop_load``

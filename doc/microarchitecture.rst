@@ -80,11 +80,11 @@ The arbiter grants one op per cycle in the priority order below.
 ========  ================================================================
 Priority  Op
 ========  ================================================================
-1         tracker op marked urgent (a snoop is parked on it, or it holds a
-          commit buffer line)
+1         tracker op marked urgent (a snoop is parked on it)
 2         snoop from the bank's snoop queue
-3         completion op. Also one grant in four while snoops wait, but none
-          while the bank's snoop queue holds more than 8 snoops
+3         completion op, including a write holding a commit buffer line.
+          Also one grant in four while snoops wait, but none while the
+          bank's snoop queue holds more than 8 snoops
 4         chain replay
 5         port requests of the four ports and flush ops, round robin
 ========  ================================================================
@@ -93,6 +93,15 @@ A completion that a parked snoop waits on also answers that snoop in the
 same pass, so a parked snoop never enters the pipeline a second time. The
 snoop's slot and opcode are recorded in the tracker when it parks, and T2
 reads them from the slice with the rest of the completing tracker's status.
+
+A snoop usually parks without a pipeline pass at all. The slice compares the
+address of the snoop presented to the bank with every tracker that owns its
+line (live, GO received, installing, no snoop parked, no op between A and
+T2). On a match the arbiter takes the snoop from the engine with a park flag
+in the same cycle, grants its slot to another op, and the tracker records the
+snoop directly. A snoop that meets a tracker whose op is between A and T2
+takes the pipeline and is decided at T2 as before, so each parked snoop costs
+the bank one grant, its tracker's completion.
 
 A read request or read replay also needs a landing credit for its port. Each
 bank keeps two credits per port, takes one at A, gives it back at T2 when the
@@ -114,8 +123,11 @@ The pipeline has exactly the interlocks below, all applied at A.
   other write completion writes a whole line (see the section on the host
   half array).
 * One bubble when the oldest fill half has waited 4 cycles for its macro.
-* An op waits while an op to the same set with a data write is in flight,
-  until the write is done.
+
+There is no wait for same-set data writes. Every data op reads or writes its
+way's macros at T2, in grant order, so a younger op already sees an older
+write. A partial merge writes back one cycle later, and its bubble covers
+that cycle.
 
 It has exactly these forwards into T1:
 
@@ -232,7 +244,10 @@ A write that takes a tracker needs its line again at completion. The slice
 asks the port for it once the tracker has GO and all expected halves are
 written, or at once for a chained write replay that found the line in E or M.
 The slice picks any free line of the bank's 16-line commit buffer and names
-it in the request (``resend_req_t``). The port reads the line from its write
+it in the request (``resend_req_t``). Trackers without a parked snoop hold at
+most 8 lines, so a tracker with a parked snoop always finds a free line, and
+its request carries ``urgent``, which the port serves ahead of other banks'
+resends and its own issue. The port reads the line from its write
 buffer ahead of its own issue and returns it, with the commit line index, to
 the bank's data array, which loads that line and pulses ``commit_loaded``
 with the index. Trackers with a parked snoop are asked for first. A line is
@@ -241,8 +256,15 @@ freed when its completion retires, in any order.
 The slice starts at most one resend per cycle and the round trip from the
 request to the retire of the completion is about 10 cycles (request
 register, port handshake, two cycles in the port, load, slice update, op
-register, A, T1, T2). Sixteen lines therefore cover the round trip, and a
-bank sustains one write completion per cycle.
+register, A, T1, T2). Eight lines for trackers with parked snoops carry 0.8
+of those completions per cycle in a bank, and all 16 lines carry one per
+cycle when no snoop waits. A port reads one resent line per cycle for all
+four banks, so the rate for writes of one port is one per cycle in total.
+
+A tracker completes only after every half that its opcode carries has
+arrived, whatever GO state it got, so no late half can meet a reused index.
+A write that got GO-I or an illegal GO state asks for no resend. Its
+completion writes no data, sets the line to I and returns SLVERR.
 
 Pipeline and tracker slice
 --------------------------
@@ -300,10 +322,13 @@ address. The buffer offers four distinct free entries, one per bank, and a
 bank allocates its entry at T2. The line follows from the data array two
 cycles later. The entry sends CleanEvict (E) or DirtyEvict (M), answers
 WritePull with the line and all 64 byte enables, and frees on Cmp with a
-release pulse.
+release pulse. A snoop answered from an entry with data has the line copied
+from the entry into its slot's buffer line in the cycle after its T2, so a
+later release of the entry cannot change the data it sends. On D2H Data,
+snoop data has strict priority over pull data.
 
-A bank that refuses a port request for want of a victim entry pulses
-``vb_want``. The buffer keeps a want flag per bank and, while fewer free
+A bank that refuses a port request or a flush op for want of a victim entry
+pulses ``vb_want``. The buffer keeps a want flag per bank and, while fewer free
 entries than wanting banks exist, holds each free entry for one wanting bank
 in round-robin order instead of rotating it over all banks. A held entry is
 offered only to its bank until that bank allocates an entry or 64 cycles
@@ -323,7 +348,9 @@ installs E, GO-M installs M, and GO-I completes the read with SLVERR and
 installs nothing. GO-S is illegal for RdOwn and is logged and completed as
 GO-I. A read that hits S, E or M is served as a hit and keeps the line's
 state, and a chained ownership read that replays on a valid line is served
-the same way. A non-allocating read is unaffected.
+the same way. A non-allocating read is unaffected. Like every read, an
+ownership read that got GO-I or the illegal GO-S completes only after both
+halves have arrived.
 
 The halves of an ownership read go to the data macros and the read buffer
 like those of RdShared, and the completion waits only for them to be written
@@ -381,15 +408,20 @@ remain while snoops wait are listed below.
 =============================================  ===============================
 Op                                             Cost in bank cycles
 =============================================  ===============================
-snoop, any outcome                             1 (state row only)
-completion answering a parked snoop            1 (state row, whole line
-                                               write or read, no tag write)
+snoop answered from the state or a victim      1 (state row only)
+snoop parked at presentation                   0
+snoop parked at T2 (its tracker's op was       1
+between A and T2 when it was presented)
+completion answering a parked snoop            1 (state row, whole line write
+                                               or read, no tag write)
 chained write commit on an owned line          2 (merge bubble)
-ordinary completion                            1, one grant in four, none
+ordinary completion, commit line holder        1, one grant in four, none
                                                while more than 8 snoops wait
 fill stall                                     at most 1 in every 5 cycles
 port request, flush op, replay                 none granted while snoops
-                                               wait
+                                               wait, but one granted just
+                                               before can leave a tag write
+                                               or merge bubble
 =============================================  ===============================
 
 While the queue holds 8 snoops or fewer, completions take one grant in four
@@ -399,34 +431,30 @@ rate of 0.48 per cycle, and the queue of 8 drains in 17 cycles. The snoop is
 answered within 12 + 17 = 29 cycles.
 
 While the queue holds more than 8 snoops, only urgent completions take
-grants besides snoops. Every urgent completion either answers a parked snoop
-or retires a commit buffer line. With all 32 slots occupied, at most 31
-snoops and parked completions lie ahead of any snoop, and with only fill
-stalls left the bank serves at least 0.8 ops per cycle. At least 7 of those
-31 are already past T2 or still in the ingress stages (0.8 x 9 cycles), so a
-snoop waits at most 24 / 0.8 = 30 cycles in the queue and is answered after
-about 30 + 9 = 39 cycles. Commit buffer completions without a parked snoop
-are bounded by the 16 lines and are already counted among the 31 ops in the
-worst case only while they hold lines, so the figure keeps one cycle of
-margin.
+grants besides snoops, and each of them answers a parked snoop that took no
+grant of its own. With all 32 slots occupied, at most 31 other slots lie
+ahead of any snoop. At least 7 of them are already past T2 or still in the
+ingress stages (0.8 x 9 cycles), so at most 24 grants lie ahead. With only
+fill stalls left the bank serves at least 0.8 grants per cycle, so a snoop
+waits at most 24 / 0.8 = 30 cycles in the queue, is answered after about
+30 + 9 = 39 cycles, and one tag write or merge bubble granted just before the
+queue formed brings it to 40. The bound holds with no margin. The rare snoop
+that parks at T2 because its tracker's op was in flight adds one grant.
 
 A parked snoop's budget starts at the last GO or half its tracker waits on.
 From there the tracker needs the fill write, the resend (request register,
 port handshake, two port cycles, load), the op register and A, T1 and T2,
-about 12 cycles, and the response then leaves in 2 more. The slice offers
-one completion per cycle, a write completion costs one bank cycle, and H2D
-Data delivers at most one line per cycle, so completions in one bank keep up
-with the host's data and the queue of urgent completions does not grow. The
-worst case is 32 snoops parked in one bank on trackers whose last halves
-arrive back to back. The last of them is answered about 14 cycles after its
-last half plus the cycles lost to fill stalls and to the one grant in four
-that ordinary work may take while fewer than 9 snoops wait, at most 14 x 0.45
-= 7, which is 21 cycles and inside the limit of 40. Only a chained write
-commit on an owned line costs a second cycle, and 32 of them in a row on one
-way would add up to 32 cycles. Such a commit has no host data, and its budget
-starts when its predecessor retires, so the 32 would have to be the heads of
-32 chains whose predecessors all retire in one cycle, which one completion
-per cycle cannot produce.
+about 12 cycles, and the response then leaves in 2 more. Urgent resends are
+served first at the port, and 8 commit lines carry 0.8 urgent completions per
+cycle in a bank, so 32 snoops parked in one bank on trackers whose last
+halves arrive back to back (one line per cycle, the H2D Data rate) fall
+behind by at most 32 x 0.25 = 8 cycles, and the last is answered about
+14 + 8 = 22 cycles after its last half, plus at most 5 for fill stalls. Only
+a chained write commit on an owned line costs a second cycle. It has no host
+data, and it becomes ready only when its predecessor retires, one per cycle
+at most, so a stream of them in one bank runs at half a commit per cycle and
+a snoop parked on the last of 32 would wait up to about 46 cycles. That case
+misses the bound and is listed as a known issue.
 
 Forwarded data leaves D2 two cycles after T2 and is sent within 3 cycles of
 its response, inside the limit of 8. Data from a victim entry is read from

@@ -310,6 +310,7 @@ package hwd_pkg;
 
   // write line asked for again, into a named commit line
   typedef struct packed {
+    logic        urgent;
     buf_idx_t    buf_idx;
     commit_idx_t commit_idx;
   } resend_req_t;

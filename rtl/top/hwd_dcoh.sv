@@ -126,6 +126,12 @@ module hwd_dcoh
   trk_status_t  [NumBanks-1:0]                                 trk_status;
   logic         [NumBanks-1:0]                                 trk_park_valid;
   trk_park_t    [NumBanks-1:0]                                 trk_park;
+  line_addr_t   [NumBanks-1:0]                                 trk_probe_addr;
+  logic         [NumBanks-1:0]                                 trk_probe_hit;
+  trk_idx_t     [NumBanks-1:0]                                 trk_probe_idx;
+  logic         [NumBanks-1:0]                                 trk_dpark_valid;
+  trk_park_t    [NumBanks-1:0]                                 trk_dpark;
+  logic         [NumBanks-1:0]                                 snp_park;
   logic         [NumBanks-1:0]                                 trk_req_valid;
   logic         [NumBanks-1:0]                                 trk_req_ready;
   d2h_req_t     [NumBanks-1:0]                                 trk_req;
@@ -316,6 +322,7 @@ module hwd_dcoh
       .snp_ready_o          (snp_ready[b]),
       .snp_i                (snp_op[b]),
       .snp_backlog_i        (snp_backlog[b]),
+      .snp_park_o           (snp_park[b]),
       .snp_result_valid_o   (snp_result_valid[b]),
       .snp_result_o         (snp_result[b]),
       .trk_free_valid_i     (trk_free_valid[b]),
@@ -331,6 +338,11 @@ module hwd_dcoh
       .trk_status_i         (trk_status[b]),
       .trk_park_valid_o     (trk_park_valid[b]),
       .trk_park_o           (trk_park[b]),
+      .trk_probe_addr_o     (trk_probe_addr[b]),
+      .trk_probe_hit_i      (trk_probe_hit[b]),
+      .trk_probe_idx_i      (trk_probe_idx[b]),
+      .trk_dpark_valid_o    (trk_dpark_valid[b]),
+      .trk_dpark_o          (trk_dpark[b]),
       .retire_valid_o       (retire_valid[b]),
       .retire_idx_o         (retire_idx[b]),
       .data_op_valid_o      (data_op_valid[b]),
@@ -393,6 +405,11 @@ module hwd_dcoh
       .status_o           (trk_status[b]),
       .park_valid_i       (trk_park_valid[b]),
       .park_i             (trk_park[b]),
+      .probe_addr_i       (trk_probe_addr[b]),
+      .probe_hit_o        (trk_probe_hit[b]),
+      .probe_idx_o        (trk_probe_idx[b]),
+      .dpark_valid_i      (trk_dpark_valid[b]),
+      .dpark_i            (trk_dpark[b]),
       .retire_valid_i     (retire_valid[b]),
       .retire_idx_i       (retire_idx[b]),
       .d2h_req_valid_o    (trk_req_valid[b]),
@@ -477,6 +494,7 @@ module hwd_dcoh
     .op_valid_o       (snp_valid),
     .op_ready_i       (snp_ready),
     .op_o             (snp_op),
+    .op_park_i        (snp_park),
     .backlog_o        (snp_backlog),
     .result_valid_i   (snp_result_valid),
     .result_i         (snp_result),
