@@ -215,7 +215,7 @@ unless named as unit tests, and models are those of ``make model``.
      - A snoop presented to a bank is compared with the trackers that own
        their lines and parks at once without a pipeline pass. Only a snoop
        meeting a tracker whose op is between A and T2 takes the pipeline.
-     - ``race_park8``, ``race_bound_bubbles``; snoop engine unit test ``park_answer``
+     - ``race_park8``, ``race_bound_bubbles``; snoop engine unit test ``park_answer``; pipeline model
    * - N3
      - The wait for same-set data writes made each same-set write
        completion cost three or four cycles, so 16 parked writes in one set
@@ -223,7 +223,7 @@ unless named as unit tests, and models are those of ``make model``.
      - Misses snoop bound, write rate
      - The wait is removed. Data ops reach the macros at T2 in grant order,
        and only the merge write-back needs its existing bubble.
-     - ``race_same_set``, ``coh_random``
+     - ``race_same_set``, ``coh_random``; pipeline model
    * - N4
      - One port's write buffer serves resends for four banks in round
        robin, so a bank whose parked writes came from a busy port gets one
@@ -240,7 +240,7 @@ unless named as unit tests, and models are those of ``make model``.
      - A tracker completes only after every half its opcode carries,
        whatever its GO state. A write with GO-I or an illegal GO asks for
        no resend, writes no data, sets the line to I and returns SLVERR.
-     - ``own_go_s``, ``own_go_i``, ``err_go_state``, ``go_i``
+     - ``own_go_s``, ``own_go_i``, ``err_go_state``, ``go_i``; message model
    * - N6
      - Only refused port requests raised the victim want flag, so a flush
        in a bank without port traffic never got an entry while three other
@@ -265,3 +265,63 @@ unless named as unit tests, and models are those of ``make model``.
        use case the host holds D2H Request back, so no snoop waits on a
        tracker there.
      - ``race_snoop_load``
+
+3. Protocol models
+==================
+
+The two models of ``make model`` are written in Murphi and checked by rumur.
+The message model follows the messages between the cache and the host home
+agent as atomic steps, and the pipeline model follows one bank cycle by
+cycle with its arrays, forwards and interlocks. Both check single ownership,
+the data seen by every read and snoop, the order of same-line requests, and
+that every snoop is answered and every request retires. A message that a
+state does not expect stops the check as an error. A run that does not finish
+within five minutes counts as failed. The size of each model and what it
+leaves out are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - Model
+     - Size
+     - Left out
+   * - message
+     - 2 lines, 2 trackers, 1 snoop slot, 1 victim entry, 2 commit lines
+       (at most 1 held by trackers without a parked snoop), 2 writes in
+       total by the device and the host CPU
+     - banks, pipeline timing, credits, reset, and broken host ordering
+       rules other than illegal GO states
+   * - pipeline
+     - 1 set with one way, 2 lines, 2 trackers, 2 requests of one port,
+       1 snoop slot sending SnpInv, 1 victim entry, 2 writes
+     - fill queue and fill stalls, landing credits, other snoop opcodes,
+       RdCurr, ownership reads and flush. GO arrives with both halves, a
+       victim entry is pulled and freed in one step, and a snoop parks at
+       presentation only in a cycle in which the arbiter grants
+
+The message model is checked in four scopes, because any two of its optional
+flows together run past the time limit. Every scope holds RdShared, partial
+and full writes, write hits, chains, evictions and all three snoop opcodes,
+and adds the flow listed below.
+
+=========  ======================================================
+Scope      Added flow
+=========  ======================================================
+rdcurr     non-allocating reads (RdCurr)
+flush      flush by range
+own        ownership reads, E lines, CleanEvict, snoops on E, with 1 write
+           instead of 2
+bad_go     an illegal GO state for every opcode that takes a GO
+=========  ======================================================
+
+The models fix three points that the plan leaves open. The host of the
+message model records an illegal GO state in its directory as GO-I, which is
+the outcome the block gives it, so any copy that the block keeps after an
+illegal GO is caught as a second owner. A write that replays on an E or M
+line takes that state as its GO, which is never illegal, so a full-line
+write that replays on M commits. The pipeline model takes the merge bubble
+after every op that may merge, that is every port write without all 64
+strobes (every port write of the model) and every completion of a write that
+replayed on an owned line, because a merge is known only at T2 and the bubble
+must be taken at A.

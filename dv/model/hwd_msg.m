@@ -7,15 +7,19 @@
 -- =============================================================================
 
 const
-  LINE_COUNT    : 2;
-  TRACKER_COUNT : 2;
-  VICTIM_COUNT  : 1;
-  WRITE_BUDGET  : 2;
+  LINE_COUNT     : 2;
+  TRACKER_COUNT  : 2;
+  VICTIM_COUNT   : 1;
+  COMMIT_COUNT   : 2;
+  COMMIT_SHARE   : 1;
+  WRITE_BUDGET   : 2;
 
-  -- With both enabled the check runs past its time limit, so the runner
-  -- clears one of them in each of its two runs
-  SCOPE_RD_CURR : true;
-  SCOPE_FLUSH   : true;
+  -- With all of them enabled the check runs past its time limit, so the
+  -- runner clears some of them in each of its runs
+  SCOPE_RD_CURR  : true;
+  SCOPE_FLUSH    : true;
+  SCOPE_OWN_READ : true;
+  SCOPE_BAD_GO   : true;
 
 -- =============================================================================
 -- Types
@@ -25,6 +29,7 @@ type
   Line    : scalarset(LINE_COUNT);
   Tracker : scalarset(TRACKER_COUNT);
   Victim  : scalarset(VICTIM_COUNT);
+  Commit  : scalarset(COMMIT_COUNT);
   Version : 0 .. WRITE_BUDGET;
   Halves  : 0 .. 2;
 
@@ -32,6 +37,8 @@ type
   Directory    : enum { DIR_I, DIR_S, DIR_E };
   TrackerState : enum { TRK_FREE, TRK_CHAINED, TRK_VB_WAIT, TRK_ISSUED,
                         TRK_COMPLETING };
+  RequestKind  : enum { KIND_RD_CURR, KIND_RD_SHARED, KIND_RD_OWNED,
+                        KIND_WR_PARTIAL, KIND_WR_FULL };
   ReqOpcode    : enum { OP_RD_CURR, OP_RD_SHARED, OP_RD_OWN, OP_RD_OWN_NO_DATA };
   GoState      : enum { GO_NONE, GO_I, GO_S, GO_E, GO_M };
   SnoopOpcode  : enum { SNP_DATA, SNP_INV, SNP_CUR };
@@ -39,7 +46,7 @@ type
                         RSP_S_FWD_M, RSP_I_FWD_M, RSP_V_FWD_V };
   VictimState  : enum { VB_FREE, VB_REQ_SENT, VB_PULL_SENT,
                         VB_DATA_SENT, VB_CMP_SENT };
-  SlotState    : enum { SLOT_FREE, SLOT_WAITING, SLOT_PARKED };
+  SlotState    : enum { SLOT_FREE, SLOT_PARKED };
   FlushState   : enum { FLUSH_IDLE, FLUSH_ACTIVE };
 
   -- Message fields sit on the entry that owns the message. Every channel is
@@ -47,7 +54,7 @@ type
   TrackerEntry : record
     state            : TrackerState;
     line             : Line;
-    opcode           : ReqOpcode;
+    kind             : RequestKind;
     member           : boolean;
     successor        : Tracker;
     has_successor    : boolean;
@@ -55,7 +62,10 @@ type
     go               : GoState;
     halves_seen      : Halves;
     fill_value       : Version;
-    resent           : boolean;
+    commit_held      : boolean;
+    commit_line      : Commit;
+    park_valid       : boolean;
+    park_opcode      : SnoopOpcode;
 
     -- Messages in flight
     req_in_flight    : boolean;
@@ -83,11 +93,16 @@ type
     data_full : boolean;
   end;
 
+  -- The owner is kept for the checks only
+  CommitLine : record
+    busy  : boolean;
+    owner : Tracker;
+  end;
+
   SnoopSlot : record
     state  : SlotState;
     opcode : SnoopOpcode;
     line   : Line;
-    parked : Tracker;
   end;
 
   HostLine : record
@@ -113,9 +128,8 @@ var
   slot          : SnoopSlot;
   host          : array [Line] of HostLine;
   latest        : array [Line] of Version;
+  commit        : array [Commit] of CommitLine;
   writes_left   : 0 .. WRITE_BUDGET;
-  commit_busy   : boolean;
-  commit_owner  : Tracker;
   flush         : FlushState;
   flush_line    : Line;
 
@@ -123,19 +137,70 @@ var
 -- Helpers
 -- =============================================================================
 
-function is_write(opcode : ReqOpcode) : boolean;
+function opcode_of(kind : RequestKind) : ReqOpcode;
 begin
-  return opcode = OP_RD_OWN | opcode = OP_RD_OWN_NO_DATA;
+  switch kind
+  case KIND_RD_CURR:
+    return OP_RD_CURR;
+  case KIND_RD_SHARED:
+    return OP_RD_SHARED;
+  case KIND_WR_FULL:
+    return OP_RD_OWN_NO_DATA;
+  else
+    return OP_RD_OWN;
+  endswitch;
+end;
+
+function is_write(kind : RequestKind) : boolean;
+begin
+  return kind = KIND_WR_PARTIAL | kind = KIND_WR_FULL;
+end;
+
+function is_read(kind : RequestKind) : boolean;
+begin
+  return kind = KIND_RD_SHARED | kind = KIND_RD_CURR | kind = KIND_RD_OWNED;
+end;
+
+function in_scope(kind : RequestKind) : boolean;
+begin
+  return (SCOPE_RD_CURR | kind != KIND_RD_CURR)
+         & (SCOPE_OWN_READ | kind != KIND_RD_OWNED);
+end;
+
+function go_allowed(opcode : ReqOpcode; go : GoState) : boolean;
+begin
+  switch opcode
+  case OP_RD_CURR:
+    return go = GO_NONE;
+  case OP_RD_SHARED:
+    return go = GO_S | go = GO_I;
+  case OP_RD_OWN:
+    return go = GO_E | go = GO_M | go = GO_I;
+  case OP_RD_OWN_NO_DATA:
+    return go = GO_E | go = GO_I;
+  endswitch;
+end;
+
+-- An illegal GO state is logged and completes as GO-I. A replay that hit E
+-- or M received no GO message, so its state is never illegal.
+function go_effective(t : Tracker) : GoState;
+begin
+  if trackers[t].replay_hit
+     | go_allowed(opcode_of(trackers[t].kind), trackers[t].go) then
+    return trackers[t].go;
+  else
+    return GO_I;
+  endif;
 end;
 
 function expects_go(t : Tracker) : boolean;
 begin
-  return trackers[t].opcode != OP_RD_CURR;
+  return trackers[t].kind != KIND_RD_CURR;
 end;
 
 function expects_halves(t : Tracker) : boolean;
 begin
-  return trackers[t].opcode != OP_RD_OWN_NO_DATA & !trackers[t].replay_hit;
+  return trackers[t].kind != KIND_WR_FULL & !trackers[t].replay_hit;
 end;
 
 function halves_in(t : Tracker) : boolean;
@@ -147,6 +212,32 @@ end;
 function host_inputs_in(t : Tracker) : boolean;
 begin
   return (!expects_go(t) | trackers[t].go != GO_NONE) & halves_in(t);
+end;
+
+-- Only a write that is granted ownership commits, so only it asks for a resend
+function needs_resend(t : Tracker) : boolean;
+begin
+  return is_write(trackers[t].kind)
+         & (go_effective(t) = GO_E | go_effective(t) = GO_M);
+end;
+
+function commit_held_unparked() : 0 .. COMMIT_COUNT;
+var count : 0 .. COMMIT_COUNT;
+begin
+  count := 0;
+  for c : Commit do
+    if commit[c].busy then
+      if !trackers[commit[c].owner].park_valid then
+        count := count + 1;
+      endif;
+    endif;
+  endfor;
+  return count;
+end;
+
+function commit_line_free() : boolean;
+begin
+  return exists c : Commit do !commit[c].busy endexists;
 end;
 
 function in_chain(t : Tracker; x : Line) : boolean;
@@ -250,16 +341,6 @@ begin
   endif;
 end;
 
-procedure wake_parked_snoop(t : Tracker);
-begin
-  if slot.state = SLOT_PARKED then
-    if slot.parked = t then
-      slot.state := SLOT_WAITING;
-      undefine slot.parked;
-    endif;
-  endif;
-end;
-
 procedure check_order(t : Tracker);
 begin
   for u : Tracker do
@@ -343,11 +424,10 @@ end;
 -- Device requests
 -- =============================================================================
 
-ruleset x : Line; opcode : ReqOpcode do
+ruleset x : Line; kind : RequestKind do
 
   rule "device read hit"
-    (SCOPE_RD_CURR | opcode != OP_RD_CURR)
-    & (opcode = OP_RD_SHARED | opcode = OP_RD_CURR)
+    in_scope(kind) & is_read(kind)
     & !lines[x].busy & lines[x].state != MESI_I
     & !(flush = FLUSH_ACTIVE & x = flush_line)
   ==>
@@ -356,7 +436,7 @@ ruleset x : Line; opcode : ReqOpcode do
   end;
 
   rule "device write hit"
-    is_write(opcode)
+    is_write(kind)
     & !lines[x].busy
     & (lines[x].state = MESI_E | lines[x].state = MESI_M)
     & writes_left > 0
@@ -373,13 +453,12 @@ ruleset x : Line; opcode : ReqOpcode do
   ruleset t : Tracker do
     rule "device request allocates a tracker"
       trackers[t].state = TRK_FREE
-      & (SCOPE_RD_CURR | opcode != OP_RD_CURR)
+      & in_scope(kind)
       & !(flush = FLUSH_ACTIVE & x = flush_line)
-      & (!is_write(opcode) | writes_left > 0)
+      & (!is_write(kind) | writes_left > 0)
       & (lines[x].busy
-         | (opcode = OP_RD_SHARED & lines[x].state = MESI_I)
-         | (opcode = OP_RD_CURR & lines[x].state = MESI_I)
-         | (is_write(opcode)
+         | (is_read(kind) & lines[x].state = MESI_I)
+         | (is_write(kind)
             & (lines[x].state = MESI_I | lines[x].state = MESI_S)))
     ==>
     begin
@@ -387,27 +466,28 @@ ruleset x : Line; opcode : ReqOpcode do
         trackers[t].older[u] := u != t & in_chain(u, x);
       endfor;
       trackers[t].line := x;
-      trackers[t].opcode := opcode;
+      trackers[t].kind := kind;
       trackers[t].has_successor := false;
       trackers[t].replay_hit := false;
       trackers[t].go := GO_NONE;
       trackers[t].halves_seen := 0;
-      trackers[t].resent := false;
-      if opcode = OP_RD_CURR then
+      trackers[t].commit_held := false;
+      trackers[t].park_valid := false;
+      if kind = KIND_RD_CURR then
         trackers[t].issue_version := latest[x];
       endif;
       trackers[t].req_in_flight := false;
       trackers[t].go_in_flight := GO_NONE;
       trackers[t].halves_in_flight := 0;
-      if is_write(opcode) then
+      if is_write(kind) then
         writes_left := writes_left - 1;
       endif;
 
       -- A RdCurr to a line that is not busy marks nothing. One that finds the
       -- line busy joins the chain, because the line can hold dirty data that
       -- memory does not have yet.
-      trackers[t].member := opcode != OP_RD_CURR | lines[x].busy;
-      if opcode = OP_RD_CURR & !lines[x].busy then
+      trackers[t].member := kind != KIND_RD_CURR | lines[x].busy;
+      if kind = KIND_RD_CURR & !lines[x].busy then
         if victim_holds(x) then
           trackers[t].state := TRK_VB_WAIT;
         else
@@ -440,6 +520,96 @@ ruleset x : Line; opcode : ReqOpcode do
 endruleset;
 
 -- =============================================================================
+-- Completion
+-- =============================================================================
+
+-- The completion installs the state, answers a parked snoop from that state,
+-- hands the line on and frees the commit line, all in one step
+procedure complete(t : Tracker);
+var x     : Line;
+    value : Version;
+    go    : GoState;
+    c     : Commit;
+begin
+  x := trackers[t].line;
+  go := go_effective(t);
+  assert trackers[t].halves_in_flight = 0 & trackers[t].go_in_flight = GO_NONE
+    "tracker retired with host messages still owed to it";
+  if expects_halves(t) then
+    value := trackers[t].fill_value;
+  endif;
+
+  switch trackers[t].kind
+  case KIND_RD_CURR:
+    assert value >= trackers[t].issue_version & value <= latest[x]
+      "RdCurr returned a value outside its issue window";
+
+  case KIND_RD_SHARED:
+    if go = GO_S then
+      assert value = latest[x] "read fill is stale";
+      lines[x].state := MESI_S;
+      lines[x].data := value;
+    else
+      lines[x].state := MESI_I;
+      undefine lines[x].data;
+    endif;
+
+  case KIND_RD_OWNED:
+    if go = GO_E | go = GO_M then
+      assert value = latest[x] "ownership read fill is stale";
+      if go = GO_E then
+        lines[x].state := MESI_E;
+      else
+        lines[x].state := MESI_M;
+      endif;
+      lines[x].data := value;
+    else
+      lines[x].state := MESI_I;
+      undefine lines[x].data;
+    endif;
+
+  case KIND_WR_PARTIAL, KIND_WR_FULL:
+    if go = GO_E | go = GO_M then
+      assert trackers[t].commit_held "write committed without its resent line";
+      c := trackers[t].commit_line;
+      assert commit[c].busy & commit[c].owner = t
+        "write committed another write's line";
+      if trackers[t].kind = KIND_WR_PARTIAL then
+        if trackers[t].replay_hit then
+          value := lines[x].data;
+        endif;
+        assert value = latest[x] "partial write merged into a stale line";
+      endif;
+      latest[x] := latest[x] + 1;
+      lines[x].state := MESI_M;
+      lines[x].data := latest[x];
+      undefine commit[c];
+      commit[c].busy := false;
+    else
+      -- GO-I drops the line even when the write started from S
+      assert !trackers[t].commit_held "write without ownership took a commit line";
+      lines[x].state := MESI_I;
+      undefine lines[x].data;
+    endif;
+  endswitch;
+
+  if trackers[t].park_valid then
+    assert slot.state = SLOT_PARKED & slot.line = x
+           & slot.opcode = trackers[t].park_opcode
+      "park record does not match the snoop slot";
+    answer_from_line(x, trackers[t].park_opcode);
+    undefine slot;
+    slot.state := SLOT_FREE;
+  endif;
+
+  if trackers[t].member then
+    check_order(t);
+    pass_line(t);
+  endif;
+  free_tracker(t);
+end;
+
+-- =============================================================================
 -- Tracker progress
 -- =============================================================================
 
@@ -455,7 +625,7 @@ ruleset t : Tracker do
     if victim_holds(x) then
       trackers[t].state := TRK_VB_WAIT;
 
-    elsif !is_write(trackers[t].opcode) & lines[x].state != MESI_I then
+    elsif is_read(trackers[t].kind) & lines[x].state != MESI_I then
       assert lines[x].data = latest[x] "replayed read hit a stale line";
       check_order(t);
       pass_line(t);
@@ -463,7 +633,7 @@ ruleset t : Tracker do
 
     -- A write replay that hits E or M has no GO message to wait for, but it
     -- must hold the line like one that has, so snoops park until it commits.
-    elsif is_write(trackers[t].opcode)
+    elsif is_write(trackers[t].kind)
           & (lines[x].state = MESI_E | lines[x].state = MESI_M) then
       trackers[t].replay_hit := true;
       if lines[x].state = MESI_E then
@@ -503,82 +673,45 @@ ruleset t : Tracker do
     trackers[t].halves_in_flight := trackers[t].halves_in_flight - 1;
   end;
 
-  -- The resend waits for GO and every half so that the single commit register
-  -- is never held by a write that still waits on the host.
+  -- Completion without commit
+  rule "completion op retires"
+    trackers[t].state = TRK_ISSUED
+    & host_inputs_in(t)
+    & !needs_resend(t)
+  ==>
+  begin
+    complete(t);
+  end;
+
+  -- Completion with commit
+  rule "write completion commits and retires"
+    trackers[t].state = TRK_COMPLETING
+  ==>
+  begin
+    complete(t);
+  end;
+
+endruleset;
+
+-- A write asks for its line only once it holds GO and every half, and a
+-- tracker without a parked snoop takes a commit line only while fewer than
+-- COMMIT_SHARE lines are held by such trackers, so that a tracker with a
+-- parked snoop always finds one
+ruleset t : Tracker; c : Commit do
   rule "port resends write line"
     trackers[t].state = TRK_ISSUED
-    & is_write(trackers[t].opcode)
-    & !trackers[t].resent
+    & needs_resend(t)
     & host_inputs_in(t)
-    & !commit_busy
+    & !commit[c].busy
+    & (trackers[t].park_valid | commit_held_unparked() < COMMIT_SHARE)
   ==>
   begin
-    trackers[t].resent := true;
+    commit[c].busy := true;
+    commit[c].owner := t;
+    trackers[t].commit_held := true;
+    trackers[t].commit_line := c;
     trackers[t].state := TRK_COMPLETING;
-    commit_busy := true;
-    commit_owner := t;
   end;
-
-  -- Completion and commit
-  rule "completion op retires"
-    trackers[t].state = TRK_COMPLETING
-    | (trackers[t].state = TRK_ISSUED
-       & host_inputs_in(t)
-       & !is_write(trackers[t].opcode))
-  ==>
-  var x     : Line;
-      value : Version;
-  begin
-    x := trackers[t].line;
-    if expects_halves(t) then
-      value := trackers[t].fill_value;
-    endif;
-
-    switch trackers[t].opcode
-    case OP_RD_CURR:
-      assert value >= trackers[t].issue_version & value <= latest[x]
-        "RdCurr returned a value outside its issue window";
-
-    case OP_RD_SHARED:
-      if trackers[t].go = GO_S then
-        assert value = latest[x] "read fill is stale";
-        lines[x].state := MESI_S;
-        lines[x].data := value;
-      else
-        lines[x].state := MESI_I;
-        undefine lines[x].data;
-      endif;
-
-    case OP_RD_OWN, OP_RD_OWN_NO_DATA:
-      if trackers[t].go = GO_E | trackers[t].go = GO_M then
-        if trackers[t].opcode = OP_RD_OWN then
-          if trackers[t].replay_hit then
-            value := lines[x].data;
-          endif;
-          assert value = latest[x] "partial write merged into a stale line";
-        endif;
-        latest[x] := latest[x] + 1;
-        lines[x].state := MESI_M;
-        lines[x].data := latest[x];
-      else
-        -- GO-I drops the line even when the write started from S
-        lines[x].state := MESI_I;
-        undefine lines[x].data;
-      endif;
-    endswitch;
-
-    if trackers[t].member then
-      check_order(t);
-      pass_line(t);
-    endif;
-    if trackers[t].resent then
-      commit_busy := false;
-      undefine commit_owner;
-    endif;
-    wake_parked_snoop(t);
-    free_tracker(t);
-  end;
-
 endruleset;
 
 -- =============================================================================
@@ -641,13 +774,18 @@ endruleset;
 -- Snoop lookup
 -- =============================================================================
 
+-- The park is recorded in the head tracker, whose completion answers it
 procedure look_up_snoop();
 var x : Line;
+    h : Tracker;
 begin
   x := slot.line;
   if lines[x].busy & holds_go(lines[x].head) then
+    h := lines[x].head;
+    assert !trackers[h].park_valid "second snoop parked on one tracker";
+    trackers[h].park_valid := true;
+    trackers[h].park_opcode := slot.opcode;
     slot.state := SLOT_PARKED;
-    slot.parked := lines[x].head;
 
   else
     if lines[x].state = MESI_I & victim_holds(x) then
@@ -678,7 +816,6 @@ ruleset x : Line do
     host[x].snoop_in_flight & slot.state = SLOT_FREE & !go_in_flight_for(x)
   ==>
   begin
-    slot.state := SLOT_WAITING;
     slot.opcode := host[x].snoop_opcode;
     slot.line := x;
     host[x].snoop_in_flight := false;
@@ -686,13 +823,6 @@ ruleset x : Line do
     look_up_snoop();
   end;
 endruleset;
-
-rule "parked snoop looked up again"
-  slot.state = SLOT_WAITING
-==>
-begin
-  look_up_snoop();
-end;
 
 -- =============================================================================
 -- Host home agent
@@ -755,24 +885,25 @@ ruleset x : Line do
   end;
 endruleset;
 
--- Read and ownership requests
+-- Read and ownership requests. The host records an illegal GO state as GO-I,
+-- the outcome the block must give it, so that any copy the block keeps after
+-- one is caught as a second owner.
 ruleset t : Tracker; go : GoState do
   rule "host answers D2H request"
     trackers[t].state != TRK_FREE
     & trackers[t].req_in_flight
     & !host[trackers[t].line].snoop_pending
-    & ((trackers[t].opcode = OP_RD_CURR & go = GO_NONE)
-       | (trackers[t].opcode = OP_RD_SHARED & (go = GO_S | go = GO_I))
-       | (trackers[t].opcode = OP_RD_OWN
-          & (go = GO_E | go = GO_M | go = GO_I))
-       | (trackers[t].opcode = OP_RD_OWN_NO_DATA & (go = GO_E | go = GO_I)))
+    & (go_allowed(opcode_of(trackers[t].kind), go)
+       | (SCOPE_BAD_GO & trackers[t].kind != KIND_RD_CURR & go != GO_NONE))
   ==>
-  var x : Line;
+  var x      : Line;
+      opcode : ReqOpcode;
   begin
     x := trackers[t].line;
+    opcode := opcode_of(trackers[t].kind);
     trackers[t].req_in_flight := false;
 
-    switch trackers[t].opcode
+    switch opcode
     case OP_RD_SHARED:
       assert host[x].dir != DIR_E "RdShared from the owner";
     case OP_RD_OWN, OP_RD_OWN_NO_DATA:
@@ -781,17 +912,21 @@ ruleset t : Tracker; go : GoState do
 
     if go != GO_NONE then
       trackers[t].go_in_flight := go;
-      switch go
-      case GO_S:
-        host[x].dir := DIR_S;
-      case GO_E, GO_M:
-        host[x].dir := DIR_E;
-      case GO_I:
+      if !go_allowed(opcode, go) then
         host[x].dir := DIR_I;
-      endswitch;
+      else
+        switch go
+        case GO_S:
+          host[x].dir := DIR_S;
+        case GO_E, GO_M:
+          host[x].dir := DIR_E;
+        case GO_I:
+          host[x].dir := DIR_I;
+        endswitch;
+      endif;
     endif;
 
-    if trackers[t].opcode != OP_RD_OWN_NO_DATA then
+    if opcode != OP_RD_OWN_NO_DATA then
       trackers[t].halves_in_flight := 2;
       trackers[t].fill_value := host[x].memory;
     endif;
@@ -885,9 +1020,11 @@ begin
   endfor;
   undefine slot;
   slot.state := SLOT_FREE;
+  for c : Commit do
+    undefine commit[c];
+    commit[c].busy := false;
+  endfor;
   writes_left := WRITE_BUDGET;
-  commit_busy := false;
-  undefine commit_owner;
   flush := FLUSH_IDLE;
   undefine flush_line;
 end;
@@ -945,10 +1082,36 @@ invariant "latest value is never lost"
   endforall;
 
 -- Snoop progress
-invariant "a parked snoop never waits behind another write"
-  slot.state = SLOT_PARKED & host_inputs_in(slot.parked)
-  & !trackers[slot.parked].resent & commit_busy
-  -> host_inputs_in(commit_owner);
+invariant "a parked snoop is recorded in exactly the head that owns its line"
+  slot.state = SLOT_PARKED
+  -> (lines[slot.line].busy
+      & holds_go(lines[slot.line].head)
+      & trackers[lines[slot.line].head].park_valid
+      & (forall t : Tracker do
+           trackers[t].state != TRK_FREE & trackers[t].park_valid
+           -> t = lines[slot.line].head
+         endforall));
+
+invariant "no park record without a parked snoop"
+  forall t : Tracker do
+    trackers[t].state != TRK_FREE & trackers[t].park_valid
+    -> slot.state = SLOT_PARKED
+  endforall;
+
+invariant "a write with a parked snoop always finds a commit line"
+  forall t : Tracker do
+    trackers[t].state = TRK_ISSUED & trackers[t].park_valid
+    & needs_resend(t) & host_inputs_in(t)
+    -> commit_line_free()
+  endforall;
+
+invariant "commit lines are held only by committing writes"
+  forall c : Commit do
+    commit[c].busy
+    -> (trackers[commit[c].owner].state = TRK_COMPLETING
+        & trackers[commit[c].owner].commit_held
+        & trackers[commit[c].owner].commit_line = c)
+  endforall;
 
 -- One quiet state covers both snoop answers and tracker retirement
 liveness "every snoop is answered and every tracker retires"

@@ -34,12 +34,12 @@ type
                         TRK_ISSUED, TRK_INPUTS_IN, TRK_COMPLETING };
   SlotState    : enum { SLOT_FREE, SLOT_WAITING, SLOT_IN_PIPE, SLOT_PARKED };
 
-  -- State and tag row of the set
+  -- Tag (valid, line) and state row (state, busy, tracker pointer) of the
+  -- set. Only a miss that installs a line writes the tag.
   Row : record
     valid : boolean;
     line  : Line;
     state : Mesi;
-    data  : Version;
     busy  : boolean;
     head  : Tracker;
   end;
@@ -94,8 +94,11 @@ var
   stage_a         : Op;
   stage_t1        : Op;
   stage_t2        : Op;
-  data_write_d1   : boolean;
-  data_write_d2   : boolean;
+  way_data        : Version;
+  merge_pending   : boolean;
+  merge_now       : boolean;
+  merge_data      : Version;
+  merge_bubble    : boolean;
   tag_bubble      : boolean;
   requests        : array [Request] of RequestEntry;
   trackers        : array [Tracker] of TrackerEntry;
@@ -150,18 +153,28 @@ begin
   return r.valid & r.line = x & (r.state = MESI_E | r.state = MESI_M);
 end;
 
+-- The value the way holds once a pending merge write-back has landed
+function data_truth() : Version;
+begin
+  if merge_pending then
+    return merge_data;
+  else
+    return way_data;
+  endif;
+end;
+
 function device_holds_latest(x : Line) : boolean;
 var r : Row;
 begin
   r := row_truth();
-  return r.valid & r.line = x & r.state = MESI_M & r.data = latest[x];
+  return r.valid & r.line = x & r.state = MESI_M & data_truth() = latest[x];
 end;
 
 function readable_copy_current() : boolean;
 var r : Row;
 begin
   r := row_truth();
-  return !(r.valid & r.state != MESI_I & !r.busy) | r.data = latest[r.line];
+  return !(r.valid & r.state != MESI_I & !r.busy) | data_truth() = latest[r.line];
 end;
 
 function free_tracker_count() : 0 .. TRACKER_COUNT;
@@ -176,9 +189,35 @@ begin
   return count;
 end;
 
-function data_write_in_flight() : boolean;
+-- A port write can hit E or M and merge, and a write replayed on an owned
+-- line always merges. Both are known only at T2, so the bubble is taken for
+-- every such op when it leaves A.
+function may_merge(op : Op) : boolean;
 begin
-  return data_write_d1 | data_write_d2;
+  return op.valid
+         & ((op.kind = OP_DEVICE & requests[op.request].is_write)
+            | (op.kind = OP_COMPLETION & trackers[op.tracker].is_write
+               & trackers[op.tracker].go_hit));
+end;
+
+-- A tracker owns its line from GO (or an owned replay) until its completion
+-- reaches T2. It has no op in flight while it waits for its completion grant.
+function owner_without_op(x : Line) : boolean;
+begin
+  return exists t : Tracker do
+           trackers[t].state = TRK_INPUTS_IN & trackers[t].line = x
+         endexists;
+end;
+
+function owner_of(x : Line) : Tracker;
+var t : Tracker;
+begin
+  for u : Tracker do
+    if trackers[u].state = TRK_INPUTS_IN & trackers[u].line = x then
+      t := u;
+    endif;
+  endfor;
+  return t;
 end;
 
 -- An older request from the port to the same line that has not retired
@@ -251,6 +290,27 @@ begin
   row_write_now.valid := true;
 end;
 
+-- Data ops reach the macros at T2 in grant order. Only the cycle after a
+-- merge is taken by its write-back.
+function read_way() : Version;
+begin
+  assert !merge_now "data op at T2 meets a merge write-back";
+  return way_data;
+end;
+
+procedure write_way(value : Version);
+begin
+  assert !merge_now "data op at T2 meets a merge write-back";
+  way_data := value;
+end;
+
+procedure merge_way(value : Version);
+begin
+  assert !merge_now "data op at T2 meets a merge write-back";
+  merge_pending := true;
+  merge_data := value;
+end;
+
 procedure free_tracker(t : Tracker);
 begin
   undefine trackers[t];
@@ -261,6 +321,19 @@ end;
 -- T2 decisions
 -- =============================================================================
 
+-- SnpInv answered from a row, the one snoop the model's host sends
+procedure invalidate(var r : Row);
+begin
+  if r.state = MESI_M then
+    memory[r.line] := read_way();
+  endif;
+  r.state := MESI_I;
+  dir[r.line] := DIR_I;
+  undefine slot_line;
+  slot_state := SLOT_FREE;
+end;
+
+-- A snoop whose owner had an op between A and T2 at presentation parks here
 procedure decide_snoop(op : Op);
 var r : Row;
 begin
@@ -274,13 +347,11 @@ begin
   endif;
 
   if r.valid & r.line = op.line & r.state != MESI_I then
-    if r.state = MESI_M then
-      memory[op.line] := r.data;
-    endif;
-    r.state := MESI_I;
-    undefine r.data;
+    invalidate(r);
     write_row(r);
-  elsif op.vb_hit then
+    return;
+  endif;
+  if op.vb_hit then
     assert victim.valid | victim_new.valid "victim forward lost";
     if victim.valid & victim.line = op.line & !victim.taken then
       if victim.dirty then
@@ -359,17 +430,16 @@ begin
 
   -- Hits
   if r.valid & r.line = x & r.state != MESI_I & !requests[op.request].is_write then
-    assert r.data = latest[x] "read hit returned a stale value";
+    assert read_way() = latest[x] "read hit returned a stale value";
     retire_request(op.request);
     return;
   endif;
   if r.valid & r.line = x & (r.state = MESI_E | r.state = MESI_M) then
-    assert r.data = latest[x] "write hit merged into a stale line";
+    assert read_way() = latest[x] "write hit merged into a stale line";
     latest[x] := latest[x] + 1;
+    merge_way(latest[x]);
     r.state := MESI_M;
-    r.data := latest[x];
     write_row(r);
-    data_write_d1 := true;
     retire_request(op.request);
     return;
   endif;
@@ -387,7 +457,7 @@ begin
     victim_new.valid := true;
     victim_new.line := r.line;
     victim_new.dirty := r.state = MESI_M;
-    victim_new.data := r.data;
+    victim_new.data := read_way();
     victim_new.taken := false;
   endif;
 
@@ -399,7 +469,6 @@ begin
     r.valid := true;
     r.line := x;
     r.state := MESI_I;
-    undefine r.data;
     tag_bubble := true;
   endif;
   r.busy := true;
@@ -417,23 +486,29 @@ begin
   x := op.line;
   assert r.valid & r.line = x & r.busy & r.head = t "completion for a line it does not hold";
 
+  -- Host halves and resent line make a whole line write. Only a write
+  -- replayed on an owned line merges over the way.
   if trackers[t].is_write then
     if !trackers[t].go_hit then
       assert trackers[t].fill = latest[x] "write merged into a stale fill";
     else
       assert r.state = MESI_E | r.state = MESI_M "replay hit lost its line";
-      assert r.data = latest[x] "replay hit merged into a stale line";
+      assert read_way() = latest[x] "replay hit merged into a stale line";
     endif;
     latest[x] := latest[x] + 1;
+    if trackers[t].go_hit then
+      merge_way(latest[x]);
+    else
+      write_way(latest[x]);
+    endif;
     r.state := MESI_M;
-    r.data := latest[x];
   else
     assert trackers[t].fill = latest[x] "read fill is stale";
+    write_way(trackers[t].fill);
     r.state := MESI_S;
-    r.data := trackers[t].fill;
   endif;
-  data_write_d1 := true;
 
+  -- The pointer in the state row is handed over with the row, no tag write
   if trackers[t].has_successor then
     r.head := trackers[t].successor;
     trackers[trackers[t].successor].state := TRK_WOKEN;
@@ -441,14 +516,22 @@ begin
     r.busy := false;
     undefine r.head;
   endif;
-  write_row(r);
 
+  -- Parked snoop answered from the installed state
   if slot_state = SLOT_PARKED then
     if slot_parked = t then
-      slot_state := SLOT_WAITING;
       undefine slot_parked;
+      if r.state = MESI_M then
+        memory[x] := latest[x];
+      endif;
+      r.state := MESI_I;
+      dir[x] := DIR_I;
+      undefine slot_line;
+      slot_state := SLOT_FREE;
     endif;
   endif;
+  write_row(r);
+
   retire_request(trackers[t].request);
   free_tracker(t);
 end;
@@ -463,7 +546,7 @@ begin
   if op.vb_hit & victim_search(op.line) then
     trackers[t].state := TRK_VB_WAIT;
   elsif r.state != MESI_I & !trackers[t].is_write then
-    assert r.data = latest[op.line] "replayed read hit a stale line";
+    assert read_way() = latest[op.line] "replayed read hit a stale line";
     if trackers[t].has_successor then
       r.head := trackers[t].successor;
       trackers[trackers[t].successor].state := TRK_WOKEN;
@@ -497,6 +580,14 @@ begin
   chosen := false;
   undefine stage_a;
   stage_a.valid := false;
+
+  -- Park at presentation, with the slot granted to another op
+  if slot_state = SLOT_WAITING then
+    if owner_without_op(slot_line) then
+      slot_state := SLOT_PARKED;
+      slot_parked := owner_of(slot_line);
+    endif;
+  endif;
 
   -- Completion a parked snoop waits on
   if slot_state = SLOT_PARKED then
@@ -579,12 +670,19 @@ end;
 rule "clock"
   true
 ==>
-var op : Op;
+var op      : Op;
     a_holds : boolean;
+    landing : Version;
 begin
+  -- Merge write-back of the previous T2
+  merge_now := merge_pending;
+  if merge_pending then
+    landing := merge_data;
+  endif;
+  merge_pending := false;
+  undefine merge_data;
+
   -- T2 decides
-  data_write_d2 := data_write_d1;
-  data_write_d1 := false;
   tag_bubble := false;
   if stage_t2.valid then
     op := stage_t2;
@@ -606,14 +704,21 @@ begin
     stage_t1.vb_hit := victim_search(stage_t1.line);
   endif;
 
-  -- Advance, with A held by data writes in flight and tag write bubbles
-  a_holds := data_write_in_flight() | tag_bubble;
+  if merge_now then
+    way_data := landing;
+    merge_now := false;
+  endif;
+
+  -- Advance, with A held by tag write and merge bubbles
+  a_holds := tag_bubble | merge_bubble;
   stage_t2 := stage_t1;
   if a_holds then
     undefine stage_t1;
     stage_t1.valid := false;
+    merge_bubble := false;
   else
     stage_t1 := stage_a;
+    merge_bubble := may_merge(stage_a);
     arbitrate();
   endif;
 
@@ -734,8 +839,11 @@ begin
   stage_t1.valid := false;
   undefine stage_t2;
   stage_t2.valid := false;
-  data_write_d1 := false;
-  data_write_d2 := false;
+  undefine way_data;
+  merge_pending := false;
+  merge_now := false;
+  undefine merge_data;
+  merge_bubble := false;
   tag_bubble := false;
   for r : Request do
     undefine requests[r];
@@ -778,6 +886,13 @@ invariant "latest value is never lost"
     | (victim_new.valid & victim_new.line = x & !victim_new.taken
        & victim_new.data = latest[x])
   endforall;
+
+-- Snoop progress
+invariant "a parked snoop waits on the owner of its line"
+  slot_state = SLOT_PARKED
+  -> (trackers[slot_parked].line = slot_line
+      & (trackers[slot_parked].state = TRK_INPUTS_IN
+         | trackers[slot_parked].state = TRK_COMPLETING));
 
 -- Progress
 liveness "every snoop is answered and every request retires"

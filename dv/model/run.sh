@@ -13,11 +13,14 @@ mkdir -p "$build_dir"
 command -v rumur >/dev/null || { echo "rumur not found (apt package rumur)"; exit 1; }
 
 # Model, scope name and constant overrides
-# The message model is checked in two scopes, because with both RdCurr and
-# flush enabled it runs past the five-minute limit.
+# The message model is checked in four scopes, each adding one flow to the
+# common ones, because any two of them together run past the time limit.
+# Ownership reads also run past it with two writes, so that scope has one.
 runs=(
-  "hwd_msg  rdcurr  SCOPE_FLUSH:false"
-  "hwd_msg  flush   SCOPE_RD_CURR:false"
+  "hwd_msg  rdcurr  SCOPE_FLUSH:false    SCOPE_OWN_READ:false SCOPE_BAD_GO:false"
+  "hwd_msg  flush   SCOPE_RD_CURR:false  SCOPE_OWN_READ:false SCOPE_BAD_GO:false"
+  "hwd_msg  own     SCOPE_RD_CURR:false  SCOPE_FLUSH:false    SCOPE_BAD_GO:false WRITE_BUDGET:1"
+  "hwd_msg  bad_go  SCOPE_RD_CURR:false  SCOPE_FLUSH:false    SCOPE_OWN_READ:false"
   "hwd_pipe base"
 )
 
