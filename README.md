@@ -72,7 +72,7 @@ Targets are those of the requirements.
 | 32 snoops parked on writes of one bank, response after the last half | 40 cycles | 113 cycles (missed) | `make test` (`race_bound_bubbles`) |
 | Forwarded data after its response under the same load | 8 cycles | 2 cycles | `make test` (`race_snoop_load`) |
 | Flush by range under traffic: lines lost, left owned, written twice | 0 | 0, 0, 0 (13 owned lines written back or forwarded) | `make test` (`uc5_flush_traffic`) |
-| Protocol models, states explored without error | no error | 1,990,167 and 1,192,257 (message model, two scopes), 1,495,160 (pipeline) | `make model` |
+| Protocol models, states explored without error | no error | 1,629,711, 866,677, 916,852 and 385,566 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
 
 Synthesis of the whole design did not finish within an hour, so timing was
 taken unit by unit with `make synth DESIGN_NAME=<unit>` (ASAP7, slow corner,
