@@ -117,8 +117,11 @@ The pipeline has exactly the interlocks below, all applied at A.
   write takes it for one cycle. Only a miss that installs a new line writes
   a tag. Chain handovers and completions write the state row alone, because
   the tracker pointer is held there.
-* One bubble after a partial merge, because the merge holds its way's macros
-  for two cycles. Only a write hit in E or M and the commit of a chained
+* One bubble after an op that may merge, because a merge holds its way's
+  macros for two cycles. A merge is known only at T2, so the bubble is taken
+  in the cycle after any op that may merge leaves A: a port write without
+  all 64 strobes, and the completion of a chained write that replayed on an
+  owned line. Only a write hit in E or M and the commit of a chained
   write that replayed on an owned line merge over the data array. Every
   other write completion writes a whole line (see the section on the host
   half array).
@@ -263,7 +266,9 @@ four banks, so the rate for writes of one port is one per cycle in total.
 
 A tracker completes only after every half that its opcode carries has
 arrived, whatever GO state it got, so no late half can meet a reused index.
-A write that got GO-I or an illegal GO state asks for no resend. Its
+A write that replays on a line in E or M takes the line's state as its GO,
+which is never illegal, so a full-line write that replays on M commits. A
+write that got GO-I or an illegal GO state asks for no resend. Its
 completion writes no data, sets the line to I and returns SLVERR.
 
 Pipeline and tracker slice
