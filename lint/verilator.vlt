@@ -9,7 +9,7 @@ lint_off -rule SYNCASYNCNET
 // Field helpers take a whole line address and use only their own bits.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/pkg/hwd_pkg.sv"
 
-// The tag array is 672 bits wide on three 256-bit macros, so the top 96
+// The tag array is 576 bits wide on three 256-bit macros, so the top 192
 // read bits of the last macro are unused.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/common/hwd_sram_sp.sv" -match "*rdata_pad*"
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// hwd_data_array.sv : bank data macros, merge and fill queue
+// hwd_data_array.sv : bank data macros, host halves and commit lines
 // =============================================================================
 
 module hwd_data_array
@@ -16,6 +16,10 @@ module hwd_data_array
   output logic                                  out_valid_o,
   output data_out_t                             out_o,
 
+  // host half read, one cycle ahead of the op
+  input  logic                                  host_rd_valid_i,
+  input  trk_idx_t                              host_rd_idx_i,
+
   // fill halves
   input  logic         [NumDataLanes-1:0]       fill_valid_i,
   output logic         [NumDataLanes-1:0]       fill_ready_o,
@@ -27,7 +31,8 @@ module hwd_data_array
   // commit buffer
   input  logic         [NumPorts-1:0]           resend_valid_i,
   input  resend_line_t [NumPorts-1:0]           resend_i,
-  output logic                                  commit_loaded_o
+  output logic                                  commit_loaded_o,
+  output commit_idx_t                           commit_loaded_idx_o
 );
 
   `include "hwd_assert.svh"
@@ -49,19 +54,21 @@ module hwd_data_array
     line_t     data;
   } d1_op_t;
 
+  typedef struct packed {
+    line_be_t be;
+    line_t    data;
+  } commit_line_t;
+
   // ===========================================================================
   // Commit buffer
   // ===========================================================================
 
-  // Resent lines arrive in the order the slice requested them, because every
-  // port returns a resend a fixed two cycles after its handshake. The slice
-  // keeps the same load pointer and names the entry in the completion op.
-  resend_line_t [CommitDepth-1:0] commit_q;
+  commit_line_t [CommitDepth-1:0] commit_q;
   logic         [CommitDepth-1:0] commit_full_q;
-  commit_idx_t                    commit_ptr_q;
   resend_line_t                   resend_sel;
   logic                           resend_any;
   logic                           commit_loaded_q;
+  commit_idx_t                    commit_loaded_idx_q;
   logic                           commit_use;
 
   always_comb begin
@@ -78,43 +85,126 @@ module hwd_data_array
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      commit_loaded_q <= 1'b0;
-      commit_full_q   <= '0;
-      commit_ptr_q    <= '0;
+      commit_loaded_q     <= 1'b0;
+      commit_loaded_idx_q <= '0;
+      commit_full_q       <= '0;
     end else begin
       commit_loaded_q <= resend_any;
+      if (resend_any) begin
+        commit_loaded_idx_q <= resend_sel.commit_idx;
+      end
       if (commit_use) begin
         commit_full_q[op_i.commit_idx] <= 1'b0;
       end
       if (resend_any) begin
-        commit_full_q[commit_ptr_q] <= 1'b1;
-        commit_ptr_q                <= commit_ptr_q + 1'b1;
+        commit_full_q[resend_sel.commit_idx] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (resend_any) begin
-      commit_q[commit_ptr_q] <= resend_sel;
+      commit_q[resend_sel.commit_idx] <= '{be: resend_sel.be, data: resend_sel.data};
     end
   end
 
-  assign commit_loaded_o = commit_loaded_q;
+  assign commit_loaded_o     = commit_loaded_q;
+  assign commit_loaded_idx_o = commit_loaded_idx_q;
+
+  // ===========================================================================
+  // Fill queue
+  // ===========================================================================
+
+  logic       [NumDataLanes-1:0] fill_write;
+  fill_half_t [NumDataLanes-1:0] fill_half;
+  logic       [NumWays-1:0]      way_busy;
+
+  hwd_fill_queue #(
+    .Depth     (FillDepth),
+    .StallWait (FillWait)
+  ) u_fill (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .fill_valid_i  (fill_valid_i),
+    .fill_ready_o  (fill_ready_o),
+    .fill_i        (fill_i),
+    .busy_i        (way_busy),
+    .write_valid_o (fill_write),
+    .write_o       (fill_half),
+    .done_valid_o  (fill_done_valid_o),
+    .done_o        (fill_done_o),
+    .stall_o       (fill_stall_o)
+  );
+
+  // ===========================================================================
+  // Host half array
+  // ===========================================================================
+
+  // One regfile per half, so the two lanes can write different halves of
+  // different trackers in the same cycle.
+  half_t [NumHalves-1:0] host_rdata;
+  line_t                 host_line;
+
+  for (genvar h = 0; h < NumHalves; h++) begin : g_host
+    logic     we;
+    trk_idx_t waddr;
+    half_t    wdata;
+
+    always_comb begin
+      we    = 1'b0;
+      waddr = fill_half[0].trk;
+      wdata = fill_half[0].data;
+      for (int l = NumDataLanes - 1; l >= 0; l--) begin
+        if (fill_write[l] && fill_half[l].write && (fill_half[l].half == 1'(h))) begin
+          we    = 1'b1;
+          waddr = fill_half[l].trk;
+          wdata = fill_half[l].data;
+        end
+      end
+    end
+
+    hwd_rf_1r1w #(
+      .Depth (TrkPerBank),
+      .Width (HalfW)
+    ) u_rf (
+      .clk_i   (clk_i),
+      .we_i    (we),
+      .waddr_i (waddr),
+      .wdata_i (wdata),
+      .wmask_i ('1),
+      .re_i    (host_rd_valid_i),
+      .raddr_i (host_rd_idx_i),
+      .rdata_o (host_rdata[h])
+    );
+  end
+
+  assign host_line = host_rdata;
 
   // ===========================================================================
   // T2 op decode
   // ===========================================================================
 
+  // A commit line write takes the resent bytes where they are enabled and
+  // the host halves read at T1 elsewhere.
+  commit_line_t          commit_sel;
   logic                  op_write;
   logic                  op_d1;
   line_t                 op_data;
   line_be_t              op_be;
+  line_t                 op_line;
   logic    [NumWays-1:0] op_way_hit;
 
-  assign op_write = op_valid_i && (op_i.op == DataWrite);
-  assign op_d1    = op_valid_i && ((op_i.op == DataRead) || (op_i.op == DataMerge));
-  assign op_data  = op_i.use_commit ? commit_q[op_i.commit_idx].data : op_i.data;
-  assign op_be    = op_i.use_commit ? commit_q[op_i.commit_idx].be : op_i.be;
+  assign commit_sel = commit_q[op_i.commit_idx];
+  assign op_write   = op_valid_i && (op_i.op == DataWrite);
+  assign op_d1      = op_valid_i && ((op_i.op != DataWrite) || (op_i.dst != DstNone));
+  assign op_data    = op_i.use_commit ? commit_sel.data : op_i.data;
+  assign op_be      = op_i.use_commit ? commit_sel.be : op_i.be;
+
+  always_comb begin
+    for (int i = 0; i < LineBytes; i++) begin
+      op_line[i*8+:8] = (op_be[i] || !op_i.use_commit) ? op_data[i*8+:8] : host_line[i*8+:8];
+    end
+  end
 
   always_comb begin
     op_way_hit = '0;
@@ -127,12 +217,12 @@ module hwd_data_array
   // D1 stage
   // ===========================================================================
 
-  // The commit entry is copied into D1 with the op, so a reload right after
-  // the completion op cannot change the line being merged.
+  // The line to merge or to forward is copied into D1 with the op, so a
+  // reload of the commit line right after the completion cannot change it.
   logic                  d1_valid_q;
   d1_op_t                d1_op_q;
   logic                  d1_merge;
-  logic                  d1_read;
+  logic                  d1_out;
   logic    [NumWays-1:0] wb_way_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -158,10 +248,14 @@ module hwd_data_array
       d1_op_q.be   <= op_be;
       d1_op_q.data <= op_data;
     end
+    if (op_d1 && (op_i.op == DataWrite)) begin
+      d1_op_q.be   <= '1;
+      d1_op_q.data <= op_line;
+    end
   end
 
   assign d1_merge = d1_valid_q && (d1_op_q.op == DataMerge);
-  assign d1_read  = d1_valid_q && (d1_op_q.op == DataRead) && (d1_op_q.dst != DstNone);
+  assign d1_out   = d1_valid_q && (d1_op_q.dst != DstNone);
 
   always_comb begin
     wb_way_hit = '0;
@@ -170,29 +264,7 @@ module hwd_data_array
     end
   end
 
-  // ===========================================================================
-  // Fill queue
-  // ===========================================================================
-
-  logic       [NumDataLanes-1:0] fill_write;
-  fill_half_t [NumDataLanes-1:0] fill_half;
-
-  hwd_fill_queue #(
-    .Depth     (FillDepth),
-    .StallWait (FillWait)
-  ) u_fill (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .fill_valid_i  (fill_valid_i),
-    .fill_ready_o  (fill_ready_o),
-    .fill_i        (fill_i),
-    .busy_i        (op_way_hit | wb_way_hit),
-    .write_valid_o (fill_write),
-    .write_o       (fill_half),
-    .done_valid_o  (fill_done_valid_o),
-    .done_o        (fill_done_o),
-    .stall_o       (fill_stall_o)
-  );
+  assign way_busy = op_way_hit | wb_way_hit;
 
   // ===========================================================================
   // Macros
@@ -214,7 +286,7 @@ module hwd_data_array
         ce    = 1'b0;
         we    = 1'b0;
         addr  = op_i.set;
-        wdata = op_data[h*HalfW+:HalfW];
+        wdata = op_line[h*HalfW+:HalfW];
         if (op_way_hit[w]) begin
           ce = 1'b1;
           we = op_write;
@@ -225,7 +297,8 @@ module hwd_data_array
           wdata = merged[h*HalfW+:HalfW];
         end else begin
           for (int l = NumDataLanes - 1; l >= 0; l--) begin
-            if (fill_write[l] && fill_half[l].way == way_t'(w) && fill_half[l].half == 1'(h)) begin
+            if (fill_write[l] && !fill_half[l].write && (fill_half[l].way == way_t'(w))
+                && (fill_half[l].half == 1'(h))) begin
               ce    = 1'b1;
               we    = 1'b1;
               addr  = fill_half[l].set;
@@ -272,18 +345,22 @@ module hwd_data_array
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= d1_read;
+      out_valid_q <= d1_out;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (d1_read) begin
+    if (d1_out) begin
       out_q.dst     <= d1_op_q.dst;
       out_q.port    <= d1_op_q.port;
       out_q.buf_idx <= d1_op_q.buf_idx;
       out_q.sdb_idx <= d1_op_q.sdb_idx;
       out_q.vic_idx <= d1_op_q.vic_idx;
-      out_q.data    <= rd_line;
+      unique case (d1_op_q.op)
+        DataRead:  out_q.data <= rd_line;
+        DataMerge: out_q.data <= merged;
+        default:   out_q.data <= d1_op_q.data;
+      endcase
     end
   end
 
@@ -303,8 +380,16 @@ module hwd_data_array
   `HWD_ASSERT_ONEHOT0(a_resend_onehot, resend_valid_i, clk_i, rst_ni)
   `HWD_ASSERT(a_commit_loaded_before_use, commit_use |-> commit_full_q[op_i.commit_idx], clk_i,
               rst_ni)
-  `HWD_ASSERT(a_commit_no_reload_in_use, commit_use && resend_any |->
-              op_i.commit_idx != commit_ptr_q, clk_i, rst_ni)
+  `HWD_ASSERT(a_commit_load_free, resend_any |-> !commit_full_q[resend_sel.commit_idx], clk_i,
+              rst_ni)
+  `HWD_ASSERT(a_host_read_before_write,
+              op_valid_i && op_i.use_commit && (op_i.op == DataWrite) && !(&op_be)
+              |-> $past(host_rd_valid_i), clk_i, rst_ni)
+  `HWD_ASSERT(a_out_write_is_forward,
+              d1_out && (d1_op_q.op != DataRead) |-> d1_op_q.dst == DstSnoop, clk_i, rst_ni)
+  `HWD_ASSERT(a_host_lanes_apart,
+              !(fill_write[0] && fill_write[1] && fill_half[0].write && fill_half[1].write
+                && (fill_half[0].half == fill_half[1].half)), clk_i, rst_ni)
   `HWD_COVER(c_commit_all_full, &commit_full_q, clk_i, rst_ni)
   `HWD_ASSERT(a_out_has_dst, out_valid_o |-> out_o.dst != DstNone, clk_i, rst_ni)
 

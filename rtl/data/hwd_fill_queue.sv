@@ -16,7 +16,7 @@ module hwd_fill_queue
   output logic       [NumDataLanes-1:0]       fill_ready_o,
   input  fill_half_t [NumDataLanes-1:0]       fill_i,
 
-  // macro writes
+  // macro and host half array writes
   input  logic       [NumWays-1:0]            busy_i,
   output logic       [NumDataLanes-1:0]       write_valid_o,
   output fill_half_t [NumDataLanes-1:0]       write_o,
@@ -74,18 +74,32 @@ module hwd_fill_queue
   // Write selection
   // ===========================================================================
 
-  // Two heads on the same macro: the one that has waited longer goes first,
-  // the lower lane on a tie.
+  // A host half goes to the host half array, which the pipeline never
+  // writes, so it waits only for the other lane. Two heads on the same macro
+  // or the same host half: the one that has waited longer goes first, the
+  // lower lane on a tie.
+  typedef struct packed {
+    logic write;
+    way_t way;
+    logic half;
+  } target_t;
+
+  target_t [NumDataLanes-1:0] target;
+
+  function automatic logic same_target(target_t a, target_t b);
+    return (a.write == b.write) && (a.half == b.half) && (a.write || (a.way == b.way));
+  endfunction
+
   always_comb begin
     for (int l = 0; l < NumDataLanes; l++) begin
-      head_free[l] = head_valid[l] && !busy_i[head[l].way];
+      target[l]    = '{write: head[l].write, way: head[l].way, half: head[l].half};
+      head_free[l] = head_valid[l] && (head[l].write || !busy_i[head[l].way]);
     end
 
     for (int l = 0; l < NumDataLanes; l++) begin
       write[l] = head_free[l];
       for (int k = 0; k < NumDataLanes; k++) begin
-        if (k != l && head_free[k] && head[k].way == head[l].way &&
-            head[k].half == head[l].half &&
+        if (k != l && head_free[k] && same_target(target[k], target[l]) &&
             ((age_q[k] > age_q[l]) || (age_q[k] == age_q[l] && k < l))) begin
           write[l] = 1'b0;
         end
@@ -159,10 +173,10 @@ module hwd_fill_queue
 
   `HWD_ASSERT(a_stall_wait_range, StallWait > 0 && StallWait <= 32'(AgeMax), clk_i, rst_ni)
   `HWD_ASSERT(a_write_free, (write & ~head_valid) == '0, clk_i, rst_ni)
-  `HWD_ASSERT(a_lane_macro_unique,
-              !(write[0] && write[1] && head[0].way == head[1].way &&
-                head[0].half == head[1].half),
+  `HWD_ASSERT(a_lane_target_unique, !(write[0] && write[1] && same_target(target[0], target[1])),
               clk_i, rst_ni)
+  `HWD_ASSERT(a_host_never_busy, head_valid[0] && head[0].write && !write[0] |->
+              write[1] && same_target(target[0], target[1]), clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -6,8 +6,7 @@ module hwd_bank_arb
   import hwd_pkg::*;
   import hwd_pipe_pkg::*;
 #(
-  parameter int unsigned BankId   = 0,
-  parameter int unsigned NumWrSet = 4
+  parameter int unsigned BankId = 0
 ) (
   input  logic                             clk_i,
   input  logic                             rst_ni,
@@ -21,6 +20,8 @@ module hwd_bank_arb
   output logic                             snp_ready_o,
   input  snp_op_t                          snp_i,
   input  logic                             snp_backlog_i,
+  output logic                             snp_park_o,
+  input  logic                             probe_hit_i,
   input  logic                             trk_op_valid_i,
   output logic                             trk_op_ready_o,
   input  trk_op_t                          trk_op_i,
@@ -31,15 +32,14 @@ module hwd_bank_arb
   // interlocks
   input  logic                             tag_write_i,
   input  logic                             fill_stall_i,
-  input  logic        [NumWrSet-1:0]       wr_set_valid_i,
-  input  set_t        [NumWrSet-1:0]       wr_set_i,
 
   // landing credits
   input  logic                             credit_ret_valid_i,
   input  port_t                            credit_ret_port_i,
   input  logic        [NumPorts-1:0]       land_pop_i,
 
-  // granted op
+  // granted op, or a snoop parked without a slot
+  output logic                             park_o,
   output logic                             grant_o,
   output pipe_op_t                         op_o,
   output pipe_wdata_t                      wdata_o
@@ -65,18 +65,8 @@ module hwd_bank_arb
   logic                                    merge_d;
 
   // ===========================================================================
-  // Candidate sets and the same-set data write wait
+  // Candidates
   // ===========================================================================
-
-  function automatic logic set_blocked(set_t set, logic [NumWrSet-1:0] valid,
-                                       set_t [NumWrSet-1:0] sets);
-    logic blocked;
-    blocked = 1'b0;
-    for (int i = 0; i < NumWrSet; i++) begin
-      blocked |= valid[i] && (sets[i] == set);
-    end
-    return blocked;
-  endfunction
 
   logic                bubble;
   logic [RrSrc-1:0]    rr_ok;
@@ -92,19 +82,18 @@ module hwd_bank_arb
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_ok
     assign port_needs_credit[p] = !req_i[p].write;
-    assign rr_ok[p] = req_valid_i[p]
-                      && !set_blocked(addr_set(req_i[p].addr), wr_set_valid_i, wr_set_i)
-                      && (!port_needs_credit[p] || (credit_q[p] != '0));
+    assign rr_ok[p] = req_valid_i[p] && (!port_needs_credit[p] || (credit_q[p] != '0));
   end
 
-  assign rr_ok[RrFlush] = flush_valid_i && !set_blocked(flush_set_i, wr_set_valid_i, wr_set_i);
+  assign rr_ok[RrFlush] = flush_valid_i;
 
-  assign snp_ok = snp_valid_i && !set_blocked(addr_set(snp_i.addr), wr_set_valid_i, wr_set_i);
+  // A snoop to a line whose owning tracker is idle parks on it at once and
+  // leaves the slot to another op, even in a bubble.
+  assign park_o = init_done_i && snp_valid_i && probe_hit_i;
+  assign snp_ok = snp_valid_i && !probe_hit_i;
 
   assign trk_needs_credit = (trk_op_i.kind == TrkOpReplay) && !trk_op_i.write;
-  assign trk_ok = trk_op_valid_i
-                  && !set_blocked(addr_set(trk_op_i.addr), wr_set_valid_i, wr_set_i)
-                  && (!trk_needs_credit || (credit_q[trk_op_i.port] != '0));
+  assign trk_ok = trk_op_valid_i && (!trk_needs_credit || (credit_q[trk_op_i.port] != '0));
 
   assign trk_urgent   = trk_ok && trk_op_i.urgent;
   assign trk_complete = trk_ok && !trk_op_i.urgent && (trk_op_i.kind == TrkOpComplete);
@@ -170,7 +159,8 @@ module hwd_bank_arb
 
   assign req_ready_o    = rr_grant[NumPorts-1:0];
   assign flush_ready_o  = rr_grant[RrFlush];
-  assign snp_ready_o    = grant_snp;
+  assign snp_ready_o    = grant_snp || park_o;
+  assign snp_park_o     = park_o;
   assign trk_op_ready_o = grant_trk;
   assign grant_o        = grant_trk || grant_snp || grant_rr;
 
@@ -182,20 +172,25 @@ module hwd_bank_arb
     op_o    = '0;
     wdata_o = '0;
     if (grant_trk) begin
-      op_o.kind       = (trk_op_i.kind == TrkOpComplete) ? OpComplete : OpReplay;
-      op_o.addr       = trk_op_i.addr;
-      op_o.port       = trk_op_i.port;
-      op_o.buf_idx    = trk_op_i.buf_idx;
-      op_o.write      = trk_op_i.write;
-      op_o.full       = trk_op_i.full;
-      op_o.alloc      = (trk_op_i.opcode != D2hRdCurr);
-      op_o.credit     = trk_needs_credit;
-      op_o.may_write  = (trk_op_i.kind == TrkOpComplete) && trk_op_i.write;
-      op_o.trk        = trk_op_i.idx;
-      op_o.go_err     = trk_op_i.go_err;
-      op_o.has_way    = trk_op_i.has_way;
-      op_o.way        = trk_op_i.way;
-      op_o.commit_idx = trk_op_i.commit_idx;
+      op_o.kind         = (trk_op_i.kind == TrkOpComplete) ? OpComplete : OpReplay;
+      op_o.addr         = trk_op_i.addr;
+      op_o.port         = trk_op_i.port;
+      op_o.buf_idx      = trk_op_i.buf_idx;
+      op_o.write        = trk_op_i.write;
+      op_o.full         = trk_op_i.full;
+      op_o.alloc        = (trk_op_i.opcode != D2hRdCurr);
+      op_o.own          = !trk_op_i.write && (trk_op_i.opcode == D2hRdOwn);
+      op_o.owned_replay = trk_op_i.owned_replay;
+      op_o.credit       = trk_needs_credit;
+      op_o.may_write    = (trk_op_i.kind == TrkOpComplete) && trk_op_i.write;
+      op_o.may_merge    = op_o.may_write && trk_op_i.owned_replay && !trk_op_i.full
+                          && !trk_op_i.go_err;
+      op_o.trk          = trk_op_i.idx;
+      op_o.go_err       = trk_op_i.go_err;
+      op_o.go_state     = trk_op_i.go_state;
+      op_o.has_way      = trk_op_i.has_way;
+      op_o.way          = trk_op_i.way;
+      op_o.commit_idx   = trk_op_i.commit_idx;
     end else if (grant_snp) begin
       op_o.kind    = OpSnoop;
       op_o.addr    = snp_i.addr;
@@ -214,9 +209,11 @@ module hwd_bank_arb
           op_o.buf_idx   = req_i[p].buf_idx;
           op_o.write     = req_i[p].write;
           op_o.alloc     = req_i[p].alloc || req_i[p].write;
+          op_o.own       = req_i[p].own && req_i[p].alloc && !req_i[p].write;
           op_o.full      = req_i[p].full;
           op_o.credit    = port_needs_credit[p];
           op_o.may_write = req_i[p].write;
+          op_o.may_merge = req_i[p].write && !req_i[p].full;
           wdata_o.be     = req_i[p].be;
           wdata_o.data   = req_i[p].data;
         end
@@ -229,7 +226,7 @@ module hwd_bank_arb
   // ===========================================================================
 
   // a partial merge holds its way's macros for a second cycle
-  assign merge_d = grant_o && op_o.may_write && !op_o.full;
+  assign merge_d = grant_o && op_o.may_merge;
 
   always_comb begin
     starve_d = starve_q;
@@ -286,9 +283,9 @@ module hwd_bank_arb
   `HWD_ASSERT(a_grant_not_in_bubble, bubble |-> !grant_o, clk_i, rst_ni)
   `HWD_ASSERT(a_grant_has_credit,
               grant_o && op_o.credit |-> credit_q[op_o.port] != '0, clk_i, rst_ni)
-  `HWD_ASSERT(a_grant_set_free,
-              grant_o |-> !set_blocked(addr_set(op_o.addr), wr_set_valid_i, wr_set_i),
-              clk_i, rst_ni)
+  `HWD_ASSERT(a_park_no_slot, park_o |-> !grant_snp && snp_ready_o, clk_i, rst_ni)
+  `HWD_ASSERT(a_park_after_init, snp_park_o && snp_ready_o |-> init_done_i, clk_i, rst_ni)
+  `HWD_ASSERT(a_merge_is_write, merge_d |-> op_o.may_write, clk_i, rst_ni)
   `HWD_ASSERT(a_rr_winner_range, grant_rr |-> rr_winner < RrW'(RrSrc), clk_i, rst_ni)
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_credit_chk
@@ -303,8 +300,13 @@ module hwd_bank_arb
   `HWD_ASSERT(a_complete_go_state,
               trk_op_valid_i && (trk_op_i.kind == TrkOpComplete) && trk_op_i.has_way
               && !trk_op_i.write && !trk_op_i.go_err && (trk_op_i.opcode != D2hRdCurr)
-              |-> (trk_op_i.opcode == D2hRdShared) && (trk_op_i.go_state == MesiS),
+              |-> ((trk_op_i.opcode == D2hRdShared) && (trk_op_i.go_state == MesiS))
+                  || ((trk_op_i.opcode == D2hRdOwn)
+                      && ((trk_op_i.go_state == MesiE) || (trk_op_i.go_state == MesiM))),
               clk_i, rst_ni)
+  `HWD_ASSERT(a_owned_replay_write,
+              trk_op_valid_i && trk_op_i.owned_replay
+              |-> (trk_op_i.kind == TrkOpComplete) && trk_op_i.write, clk_i, rst_ni)
   `HWD_ASSERT_STABLE(a_snp_stable, snp_valid_i, snp_ready_o, snp_i, clk_i, rst_ni)
   `HWD_ASSERT(a_trk_op_held, trk_op_valid_i && !trk_op_ready_o |=> trk_op_valid_i, clk_i, rst_ni)
   `HWD_ASSERT_STABLE(a_flush_stable, flush_valid_i, flush_ready_o, flush_set_i, clk_i, rst_ni)

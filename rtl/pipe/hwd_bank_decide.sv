@@ -41,19 +41,18 @@ module hwd_bank_decide
   output trk_replay_t                  trk_replay_o,
   input  trk_status_t                  trk_status_i,
   output logic                         trk_park_valid_o,
-  output trk_idx_t                     trk_park_idx_o,
+  output trk_park_t                    trk_park_o,
   output logic                         retire_valid_o,
   output trk_idx_t                     retire_idx_o,
 
   // data array
   output logic                         data_op_valid_o,
   output data_op_t                     data_op_o,
-  output logic                         merge_valid_o,
-  output set_t                         merge_set_o,
 
   // victim buffer
   input  logic                         vb_free_valid_i,
   input  vic_idx_t                     vb_free_idx_i,
+  output logic                         vb_want_o,
   output logic                         vb_alloc_valid_o,
   output vb_alloc_t                    vb_alloc_o,
   output logic                         vb_snoop_valid_o,
@@ -105,7 +104,7 @@ module hwd_bank_decide
   assign hit      = |view_i.hit;
   assign hit_mesi = hit ? view_i.state.ways[hit_way].mesi : MesiI;
   assign hit_busy = hit && view_i.state.ways[hit_way].busy;
-  assign head     = view_i.tags[hit_way].ptr;
+  assign head     = view_i.state.ways[hit_way].ptr;
   assign own_mesi = view_i.state.ways[t2_op_i.way].mesi;
 
   // ===========================================================================
@@ -186,10 +185,16 @@ module hwd_bank_decide
   logic        snp_park;
   logic        snp_data;
   logic        snp_victim;
+  logic        snp_answer;
+  mesi_e       install;
+  snp_answer_t answer;
+  d2h_req_op_e read_opcode;
 
   // The range flag was taken in T1, so every request is refused in the first
   // cycle of a flush.
   assign in_flush = flush_active_i && (flush_all_i || view_i.op_inrange || flush_new);
+
+  assign read_opcode = t2_op_i.own ? D2hRdOwn : D2hRdShared;
 
   always_comb begin
     refuse             = 1'b0;
@@ -206,6 +211,10 @@ module hwd_bank_decide
     snp_park           = 1'b0;
     snp_data           = 1'b0;
     snp_victim         = 1'b0;
+    snp_answer         = 1'b0;
+    install            = own_mesi;
+    answer             = snoop_answer(MesiI, t2_op_i.snp_op);
+    vb_want_o          = 1'b0;
     trk_alloc_valid_o  = 1'b0;
     trk_alloc_o        = '0;
     trk_replay_valid_o = 1'b0;
@@ -226,13 +235,12 @@ module hwd_bank_decide
     trk_alloc_o.full    = t2_op_i.full;
     trk_alloc_o.port    = t2_op_i.port;
     trk_alloc_o.buf_idx = t2_op_i.buf_idx;
-    trk_alloc_o.opcode  = !t2_op_i.write ? D2hRdShared
+    trk_alloc_o.opcode  = !t2_op_i.write ? read_opcode
                           : (t2_op_i.full ? D2hRdOwnNoData : D2hRdOwn);
     trk_alloc_o.vb_idx  = view_i.vb.idx;
 
     t2_tag_o.set     = set;
     t2_tag_o.addr    = t2_op_i.addr;
-    t2_tag_o.ptr     = trk_free_idx_i;
     t2_tag_o.inrange = view_i.op_inrange;
 
     data_op.set     = set;
@@ -299,13 +307,15 @@ module hwd_bank_decide
             trk_alloc_o.issue      = 1'b1;
             trk_alloc_o.has_way    = 1'b1;
             trk_alloc_o.way        = hit_way;
-            t2_tag_o.valid         = 1'b1;
-            t2_tag_o.way           = hit_way;
             row.ways[hit_way].busy = 1'b1;
+            row.ways[hit_way].ptr  = trk_free_idx_i;
             row.plru               = plru_touch(row.plru, hit_way);
             row_we                 = 1'b1;
-          end else if (!vic_ok || (vic_dirty && !vb_free_valid_i)) begin
+          end else if (!vic_ok) begin
             refuse = 1'b1;
+          end else if (vic_dirty && !vb_free_valid_i) begin
+            refuse    = 1'b1;
+            vb_want_o = 1'b1;
           end else begin
             // miss takes the victim way
             trk_alloc_valid_o      = 1'b1;
@@ -315,7 +325,7 @@ module hwd_bank_decide
             trk_alloc_o.vb_wait    = view_i.vb.hit;
             t2_tag_o.valid         = 1'b1;
             t2_tag_o.way           = vic_way;
-            row.ways[vic_way]      = '{busy: 1'b1, mesi: MesiI};
+            row.ways[vic_way]      = '{ptr: trk_free_idx_i, busy: 1'b1, mesi: MesiI};
             row.plru               = plru_touch(row.plru, vic_way);
             row_we                 = 1'b1;
             if (vic_dirty) begin
@@ -332,18 +342,16 @@ module hwd_bank_decide
         // Snoops
         // ---------------------------------------------------------------------
         OpSnoop: begin
+          answer = snoop_answer(hit_mesi, t2_op_i.snp_op);
           if (hit_busy && trk_status_i.live && trk_status_i.owned) begin
+            // its op was between A and T2 when the snoop was presented
             snp_park         = 1'b1;
             trk_park_valid_o = 1'b1;
           end else if (hit_mesi != MesiI) begin
-            unique case (t2_op_i.snp_op)
-              SnpData: snp_rsp = (hit_mesi == MesiM) ? RspSFwdM : RspSHitSE;
-              SnpInv:  snp_rsp = (hit_mesi == MesiM) ? RspIFwdM : RspIHitSE;
-              default: snp_rsp = (hit_mesi == MesiM) ? RspVFwdV : RspVHitV;
-            endcase
-            snp_data = (hit_mesi == MesiM);
-            if (t2_op_i.snp_op != SnpCur) begin
-              row.ways[hit_way].mesi = (t2_op_i.snp_op == SnpData) ? MesiS : MesiI;
+            snp_rsp  = answer.rsp;
+            snp_data = answer.data;
+            if (answer.next != hit_mesi) begin
+              row.ways[hit_way].mesi = answer.next;
               row_we                 = 1'b1;
             end
             if (snp_data) begin
@@ -376,19 +384,46 @@ module hwd_bank_decide
           if (t2_op_i.has_way) begin
             handover = 1'b1;
             row_we   = 1'b1;
-            // a chained RdCurr passes the line on and leaves its state alone
+
+            // installed state, a chained RdCurr leaves it alone
             if (t2_op_i.go_err) begin
-              row.ways[t2_op_i.way].mesi = MesiI;
+              install = MesiI;
             end else if (t2_op_i.write) begin
-              row.ways[t2_op_i.way].mesi = MesiM;
+              install = MesiM;
+            end else if (t2_op_i.alloc) begin
+              install = t2_op_i.go_state;
+            end
+
+            // Only a write that replayed on an owned line merges over the
+            // way. Every other write takes the host halves from the host half
+            // array and writes a whole line.
+            if (t2_op_i.write && !t2_op_i.go_err) begin
               data_op_valid      = 1'b1;
-              data_op.op         = t2_op_i.full ? DataWrite : DataMerge;
+              data_op.op         = (t2_op_i.owned_replay && !t2_op_i.full) ? DataMerge
+                                   : DataWrite;
               data_op.way        = t2_op_i.way;
               data_op.use_commit = 1'b1;
               data_op.commit_idx = t2_op_i.commit_idx;
               data_op.dst        = DstNone;
-            end else if (t2_op_i.alloc) begin
-              row.ways[t2_op_i.way].mesi = MesiS;
+            end
+
+            // answer the parked snoop from the installed state
+            answer = snoop_answer(install, trk_status_i.snp_op);
+            row.ways[t2_op_i.way].mesi = install;
+            if (trk_status_i.parked) begin
+              snp_answer                 = 1'b1;
+              snp_rsp                    = answer.rsp;
+              snp_data                   = answer.data;
+              row.ways[t2_op_i.way].mesi = answer.next;
+              if (answer.data) begin
+                data_op_valid   = 1'b1;
+                data_op.way     = t2_op_i.way;
+                data_op.dst     = DstSnoop;
+                data_op.sdb_idx = sdb_idx_t'(trk_status_i.snp_slot);
+                if (!t2_op_i.write) begin
+                  data_op.op = DataRead;
+                end
+              end
             end
           end
         end
@@ -397,7 +432,7 @@ module hwd_bank_decide
         // Chain replays
         // ---------------------------------------------------------------------
         OpReplay: begin
-          trk_replay_o.opcode = !t2_op_i.write ? (t2_op_i.alloc ? D2hRdShared : D2hRdCurr)
+          trk_replay_o.opcode = !t2_op_i.write ? (t2_op_i.alloc ? read_opcode : D2hRdCurr)
                                 : (t2_op_i.full ? D2hRdOwnNoData : D2hRdOwn);
           if (!t2_op_i.write && (own_mesi != MesiI)) begin
             line_out         = 1'b1;
@@ -438,6 +473,7 @@ module hwd_bank_decide
                 row_we           = 1'b1;
               end else begin
                 flush_result_o.clean = 1'b0;
+                vb_want_o            = 1'b1;
               end
             end else begin
               row.ways[flush_way].mesi = MesiI;
@@ -453,9 +489,7 @@ module hwd_bank_decide
       // pass the line to the next tracker in the chain or free it
       if (handover) begin
         if (trk_status_i.succ_valid) begin
-          t2_tag_o.valid = 1'b1;
-          t2_tag_o.way   = t2_op_i.way;
-          t2_tag_o.ptr   = trk_status_i.succ;
+          row.ways[t2_op_i.way].ptr = trk_status_i.succ;
         end else begin
           row.ways[t2_op_i.way].busy = 1'b0;
           busy_freed                 = 1'b1;
@@ -485,19 +519,19 @@ module hwd_bank_decide
   assign credit_ret_valid_o = t2_valid_i && t2_op_i.credit && !line_out;
   assign credit_ret_port_o  = t2_op_i.port;
 
-  assign snp_result_valid_o = t2_valid_i && (t2_op_i.kind == OpSnoop);
+  assign snp_result_valid_o = t2_valid_i && ((t2_op_i.kind == OpSnoop) || snp_answer);
   assign snp_result_o = '{
-    slot:        t2_op_i.slot,
+    slot:        snp_answer ? trk_status_i.snp_slot : t2_op_i.slot,
     park:        snp_park,
-    trk:         head,
+    trk:         snp_answer ? t2_op_i.trk : head,
     rsp:         snp_rsp,
     data:        snp_data,
     from_victim: snp_victim,
     vic_idx:     view_i.vb.idx
   };
 
-  assign trk_park_idx_o = head;
-  assign retire_idx_o   = t2_op_i.trk;
+  assign trk_park_o   = '{idx: head, slot: t2_op_i.slot, opcode: t2_op_i.snp_op};
+  assign retire_idx_o = t2_op_i.trk;
 
   assign vb_snoop_o = '{idx: view_i.vb.idx, opcode: t2_op_i.snp_op};
 
@@ -516,8 +550,6 @@ module hwd_bank_decide
   // D1 and D2 bookkeeping
   // ===========================================================================
 
-  logic       merge_hold_q;
-  set_t       merge_set_q;
   logic       done_d1_q;
   logic       done_d2_q;
   bank_done_t done_d1_data_q;
@@ -526,20 +558,15 @@ module hwd_bank_decide
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merge_hold_q    <= 1'b0;
-      done_d1_q       <= 1'b0;
-      done_d2_q       <= 1'b0;
+      done_d1_q <= 1'b0;
+      done_d2_q <= 1'b0;
     end else begin
-      merge_hold_q    <= data_op_valid && (data_op.op == DataMerge);
-      done_d1_q       <= done;
-      done_d2_q       <= done_d1_q;
+      done_d1_q <= done;
+      done_d2_q <= done_d1_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (data_op_valid) begin
-      merge_set_q <= data_op.set;
-    end
     if (done) begin
       done_d1_data_q <= '{write: t2_op_i.write, err: done_err, buf_idx: t2_op_i.buf_idx};
       done_d1_port_q <= t2_op_i.port;
@@ -560,10 +587,6 @@ module hwd_bank_decide
       done_valid_o[done_d2_port_q] = 1'b1;
     end
   end
-
-  // a merge writes its line back in D1
-  assign merge_valid_o = merge_hold_q;
-  assign merge_set_o   = merge_set_q;
 
   // ===========================================================================
   // Retry kick
@@ -610,12 +633,28 @@ module hwd_bank_decide
               clk_i, rst_ni)
   `HWD_ASSERT(a_owner_is_head,
               t2_valid_i && ((t2_op_i.kind == OpComplete) || (t2_op_i.kind == OpReplay))
-              && t2_op_i.has_way |-> view_i.tags[t2_op_i.way].ptr == t2_op_i.trk,
+              && t2_op_i.has_way |-> view_i.state.ways[t2_op_i.way].ptr == t2_op_i.trk,
               clk_i, rst_ni)
   `HWD_ASSERT(a_rdcurr_complete,
               t2_valid_i && (t2_op_i.kind == OpComplete) && !t2_op_i.alloc
               |-> !t2_op_i.write && !t2_op_i.go_err, clk_i, rst_ni)
   `HWD_ASSERT(a_park_on_busy, trk_park_valid_o |-> hit_busy, clk_i, rst_ni)
+  `HWD_ASSERT(a_parked_owner,
+              t2_valid_i && (t2_op_i.kind == OpComplete) && trk_status_i.parked
+              |-> t2_op_i.has_way && trk_status_i.live && trk_status_i.owned, clk_i, rst_ni)
+  `HWD_ASSERT(a_whole_write_no_merge,
+              t2_valid_i && (t2_op_i.kind == OpComplete) && t2_op_i.write
+              && !t2_op_i.owned_replay && data_op_valid |-> data_op.op == DataWrite,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_merge_bubble_predicted,
+              t2_valid_i && data_op_valid && (data_op.op == DataMerge) |-> t2_op_i.may_merge,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_forward_has_line,
+              snp_result_valid_o && snp_result_o.data && !snp_result_o.from_victim
+              |-> data_op_valid && (data_op.dst == DstSnoop), clk_i, rst_ni)
+  `HWD_ASSERT(a_answer_line_to_slot,
+              snp_answer && snp_data |-> data_op.sdb_idx == sdb_idx_t'(snp_result_o.slot),
+              clk_i, rst_ni)
   `HWD_ASSERT(a_write_predicted,
               t2_valid_i && data_op_valid && (data_op.op != DataRead) |-> t2_op_i.may_write,
               clk_i, rst_ni)

@@ -28,6 +28,7 @@ module hwd_bank_pipe
   output logic                           snp_ready_o,
   input  snp_op_t                        snp_i,
   input  logic                           snp_backlog_i,
+  output logic                           snp_park_o,
   output logic                           snp_result_valid_o,
   output snp_result_t                    snp_result_o,
 
@@ -44,13 +45,20 @@ module hwd_bank_pipe
   output trk_idx_t                       trk_query_idx_o,
   input  trk_status_t                    trk_status_i,
   output logic                           trk_park_valid_o,
-  output trk_idx_t                       trk_park_idx_o,
+  output trk_park_t                      trk_park_o,
+  output line_addr_t                     trk_probe_addr_o,
+  input  logic                           trk_probe_hit_i,
+  input  trk_idx_t                       trk_probe_idx_i,
+  output logic                           trk_dpark_valid_o,
+  output trk_park_t                      trk_dpark_o,
   output logic                           retire_valid_o,
   output trk_idx_t                       retire_idx_o,
 
   // data array
   output logic                           data_op_valid_o,
   output data_op_t                       data_op_o,
+  output logic                           host_rd_valid_o,
+  output trk_idx_t                       host_rd_idx_o,
   input  logic                           fill_stall_i,
 
   // victim buffer
@@ -58,6 +66,7 @@ module hwd_bank_pipe
   input  vb_search_t                     vb_search_i,
   input  logic                           vb_free_valid_i,
   input  vic_idx_t                       vb_free_idx_i,
+  output logic                           vb_want_o,
   output logic                           vb_alloc_valid_o,
   output vb_alloc_t                      vb_alloc_o,
   output logic                           vb_snoop_valid_o,
@@ -75,22 +84,17 @@ module hwd_bank_pipe
 
   `include "hwd_assert.svh"
 
-  localparam int unsigned NumWrSet = 3;
-
   // ===========================================================================
   // Stage A
   // ===========================================================================
 
   logic                      grant;
+  logic                      dpark;
   pipe_op_t                  a_op;
   pipe_wdata_t               a_wdata;
   logic                      tag_write;
   logic                      credit_ret_valid;
   port_t                     credit_ret_port;
-  logic     [NumWrSet-1:0]   wr_set_valid;
-  set_t     [NumWrSet-1:0]   wr_set;
-  logic                      merge_valid;
-  set_t                      merge_set;
   logic                      tags_init_done;
 
   logic                      t1_valid_q;
@@ -102,17 +106,8 @@ module hwd_bank_pipe
   pipe_wdata_t               t2_wdata_q;
   logic                      t2_kill_q;
 
-  // ops ahead of A that may still write the data macros of their set
-  assign wr_set_valid[0] = t1_valid_q && t1_op_q.may_write;
-  assign wr_set[0]       = addr_set(t1_op_q.addr);
-  assign wr_set_valid[1] = t2_valid_q && t2_op_q.may_write;
-  assign wr_set[1]       = addr_set(t2_op_q.addr);
-  assign wr_set_valid[2] = merge_valid;
-  assign wr_set[2]       = merge_set;
-
   hwd_bank_arb #(
-    .BankId   (BankId),
-    .NumWrSet (NumWrSet)
+    .BankId (BankId)
   ) u_arb (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
@@ -124,6 +119,8 @@ module hwd_bank_pipe
     .snp_ready_o        (snp_ready_o),
     .snp_i              (snp_i),
     .snp_backlog_i      (snp_backlog_i),
+    .snp_park_o         (snp_park_o),
+    .probe_hit_i        (trk_probe_hit_i),
     .trk_op_valid_i     (trk_op_valid_i),
     .trk_op_ready_o     (trk_op_ready_o),
     .trk_op_i           (trk_op_i),
@@ -132,15 +129,22 @@ module hwd_bank_pipe
     .flush_set_i        (flush_set_i),
     .tag_write_i        (tag_write),
     .fill_stall_i       (fill_stall_i),
-    .wr_set_valid_i     (wr_set_valid),
-    .wr_set_i           (wr_set),
     .credit_ret_valid_i (credit_ret_valid),
     .credit_ret_port_i  (credit_ret_port),
     .land_pop_i         (land_pop_i),
+    .park_o             (dpark),
     .grant_o            (grant),
     .op_o               (a_op),
     .wdata_o            (a_wdata)
   );
+
+  // ===========================================================================
+  // Park at presentation
+  // ===========================================================================
+
+  assign trk_probe_addr_o  = snp_i.addr;
+  assign trk_dpark_valid_o = dpark;
+  assign trk_dpark_o       = '{idx: trk_probe_idx_i, slot: snp_i.slot, opcode: snp_i.opcode};
 
   // ===========================================================================
   // Same-line refusal
@@ -225,6 +229,16 @@ module hwd_bank_pipe
   );
 
   // ===========================================================================
+  // Host half read
+  // ===========================================================================
+
+  // The host halves of a write completion are read one stage early, so the
+  // whole line is ready for the macros at T2.
+  assign host_rd_valid_o = t1_valid_q && (t1_op_q.kind == OpComplete) && t1_op_q.write
+                           && !t1_op_q.owned_replay && !t1_op_q.full && !t1_op_q.go_err;
+  assign host_rd_idx_o   = t1_op_q.trk;
+
+  // ===========================================================================
   // Stage T2
   // ===========================================================================
 
@@ -256,15 +270,14 @@ module hwd_bank_pipe
     .trk_replay_o         (trk_replay_o),
     .trk_status_i         (trk_status_i),
     .trk_park_valid_o     (trk_park_valid_o),
-    .trk_park_idx_o       (trk_park_idx_o),
+    .trk_park_o           (trk_park_o),
     .retire_valid_o       (retire_valid_o),
     .retire_idx_o         (retire_idx_o),
     .data_op_valid_o      (data_op_valid_o),
     .data_op_o            (data_op_o),
-    .merge_valid_o        (merge_valid),
-    .merge_set_o          (merge_set),
     .vb_free_valid_i      (vb_free_valid_i),
     .vb_free_idx_i        (vb_free_idx_i),
+    .vb_want_o            (vb_want_o),
     .vb_alloc_valid_o     (vb_alloc_valid_o),
     .vb_alloc_o           (vb_alloc_o),
     .vb_snoop_valid_o     (vb_snoop_valid_o),
@@ -283,6 +296,49 @@ module hwd_bank_pipe
   // Assertions
   // ===========================================================================
 
+  // parked snoops of this bank, for the answer checks
+  logic     [NumSnpSlots-1:0] parked_q;
+  trk_idx_t [NumSnpSlots-1:0] parked_trk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q     <= '0;
+      parked_trk_q <= '0;
+    end else begin
+      if (snp_result_valid_o && !snp_result_o.park) begin
+        parked_q[snp_result_o.slot] <= 1'b0;
+      end
+      if (trk_park_valid_o) begin
+        parked_q[trk_park_o.slot]     <= 1'b1;
+        parked_trk_q[trk_park_o.slot] <= trk_park_o.idx;
+      end
+      if (trk_dpark_valid_o) begin
+        parked_q[trk_dpark_o.slot]     <= 1'b1;
+        parked_trk_q[trk_dpark_o.slot] <= trk_dpark_o.idx;
+      end
+    end
+  end
+
+  logic answer;
+
+  assign answer = snp_result_valid_o && (t2_op_q.kind == OpComplete);
+
+  `HWD_ASSERT(a_answer_was_parked,
+              answer |-> parked_q[snp_result_o.slot]
+              && (parked_trk_q[snp_result_o.slot] == t2_op_q.trk), clk_i, rst_ni)
+  `HWD_ASSERT(a_snoop_not_parked, snp_result_valid_o && (t2_op_q.kind == OpSnoop)
+              |-> !parked_q[snp_result_o.slot], clk_i, rst_ni)
+  `HWD_ASSERT(a_dpark_slot_free, trk_dpark_valid_o |-> !parked_q[trk_dpark_o.slot],
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_dpark_taken, trk_dpark_valid_o |-> snp_ready_o && snp_park_o, clk_i, rst_ni)
+  `HWD_ASSERT(a_dpark_no_grant, trk_dpark_valid_o && grant |-> a_op.kind != OpSnoop,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_dpark_not_at_t2,
+              trk_dpark_valid_o && t2_valid_q
+              && ((t2_op_q.kind == OpComplete) || (t2_op_q.kind == OpReplay))
+              |-> t2_op_q.trk != trk_dpark_o.idx, clk_i, rst_ni)
+  `HWD_ASSERT(a_two_parks_apart, trk_dpark_valid_o && trk_park_valid_o
+              |-> trk_dpark_o.slot != trk_park_o.slot, clk_i, rst_ni)
   `HWD_ASSERT(a_kill_port_only, t2_valid_q && t2_kill_q |-> t2_op_q.kind == OpPort,
               clk_i, rst_ni)
   `HWD_ASSERT(a_no_grant_before_init, !tags_init_done |-> !grant, clk_i, rst_ni)

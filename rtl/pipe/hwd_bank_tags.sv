@@ -73,7 +73,7 @@ module hwd_bank_tags
 
   always_comb begin
     tw_row_d = t2_view_o.tags;
-    tw_row_d[t2_tag_i.way] = '{ptr: t2_tag_i.ptr, tag: addr_tag(t2_tag_i.addr)};
+    tw_row_d[t2_tag_i.way] = '{tag: addr_tag(t2_tag_i.addr)};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,11 +206,11 @@ module hwd_bank_tags
       inrange[w]   = in_range({tag_rdata[w].tag, t1_set, BankW'(BankId)}, flush_all_i,
                               flush_base_i, flush_limit_i);
       if (tw_way[w]) begin
-        tags[w]    = '{ptr: tw_q.ptr, tag: addr_tag(tw_q.addr)};
+        tags[w]    = '{tag: addr_tag(tw_q.addr)};
         inrange[w] = tw_q.inrange;
       end
       if (x_way[w]) begin
-        tags[w]    = '{ptr: t2_tag_i.ptr, tag: addr_tag(t2_tag_i.addr)};
+        tags[w]    = '{tag: addr_tag(t2_tag_i.addr)};
         inrange[w] = t2_tag_i.inrange;
       end
     end
@@ -228,7 +228,7 @@ module hwd_bank_tags
     for (int w = 0; w < NumWays; w++) begin
       hit[w] = match[w] && ((state.ways[w].mesi != MesiI) || state.ways[w].busy);
       if (hit[w]) begin
-        hit_ptr |= tags[w].ptr;
+        hit_ptr |= state.ways[w].ptr;
       end
     end
 

@@ -21,15 +21,16 @@ package hwd_pipe_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    trk_idx_t ptr;
-    tag_t     tag;
+    tag_t tag;
   } tag_way_t;
 
   typedef tag_way_t [NumWays-1:0] tag_row_t;
 
+  // ptr names the head tracker of a busy way
   typedef struct packed {
-    logic  busy;
-    mesi_e mesi;
+    trk_idx_t ptr;
+    logic     busy;
+    mesi_e    mesi;
   } way_state_t;
 
   typedef struct packed {
@@ -59,14 +60,18 @@ package hwd_pipe_pkg;
     buf_idx_t    buf_idx;
     logic        write;
     logic        alloc;
+    logic        own;
     logic        full;
+    logic        owned_replay;
     logic        credit;
     logic        may_write;
+    logic        may_merge;
     snp_slot_t   slot;
     h2d_req_op_e snp_op;
     sdb_idx_t    sdb_idx;
     trk_idx_t    trk;
     logic        go_err;
+    mesi_e       go_state;
     logic        has_way;
     way_t        way;
     commit_idx_t commit_idx;
@@ -87,7 +92,6 @@ package hwd_pipe_pkg;
     set_t       set;
     way_t       way;
     line_addr_t addr;
-    trk_idx_t   ptr;
     logic       inrange;
   } tag_fwd_t;
 
@@ -114,6 +118,39 @@ package hwd_pipe_pkg;
     logic               op_inrange;
     vb_search_t         vb;
   } t2_view_t;
+
+  // ===========================================================================
+  // Snoop table
+  // ===========================================================================
+
+  typedef struct packed {
+    d2h_rsp_op_e rsp;
+    mesi_e       next;
+    logic        data;
+  } snp_answer_t;
+
+  function automatic snp_answer_t snoop_answer(mesi_e state, h2d_req_op_e opcode);
+    snp_answer_t answer;
+    answer.rsp  = RspIHitI;
+    answer.next = state;
+    answer.data = (state == MesiM);
+    if (state != MesiI) begin
+      unique case (opcode)
+        SnpData: begin
+          answer.rsp  = (state == MesiM) ? RspSFwdM : RspSHitSE;
+          answer.next = MesiS;
+        end
+        SnpInv: begin
+          answer.rsp  = (state == MesiM) ? RspIFwdM : RspIHitSE;
+          answer.next = MesiI;
+        end
+        default: begin
+          answer.rsp = (state == MesiM) ? RspVFwdV : RspVHitV;
+        end
+      endcase
+    end
+    return answer;
+  endfunction
 
   // ===========================================================================
   // Tree pLRU

@@ -154,6 +154,8 @@ module hwd_dcoh
   // data array
   logic         [NumBanks-1:0]                                 data_op_valid;
   data_op_t     [NumBanks-1:0]                                 data_op;
+  logic         [NumBanks-1:0]                                 host_rd_valid;
+  trk_idx_t     [NumBanks-1:0]                                 host_rd_idx;
   logic         [NumBanks-1:0]                                 data_out_valid;
   data_out_t    [NumBanks-1:0]                                 data_out;
   logic         [NumBanks-1:0][NumDataLanes-1:0]               fill_valid;
@@ -347,6 +349,8 @@ module hwd_dcoh
       .retire_idx_o         (retire_idx[b]),
       .data_op_valid_o      (data_op_valid[b]),
       .data_op_o            (data_op[b]),
+      .host_rd_valid_o      (host_rd_valid[b]),
+      .host_rd_idx_o        (host_rd_idx[b]),
       .fill_stall_i         (fill_stall[b]),
       .vb_search_addr_o     (vb_search_addr[b]),
       .vb_search_i          (vb_search[b]),
@@ -373,6 +377,8 @@ module hwd_dcoh
       .rst_ni            (rst_n),
       .op_valid_i        (data_op_valid[b]),
       .op_i              (data_op[b]),
+      .host_rd_valid_i   (host_rd_valid[b]),
+      .host_rd_idx_i     (host_rd_idx[b]),
       .out_valid_o       (data_out_valid[b]),
       .out_o             (data_out[b]),
       .fill_valid_i      (fill_valid[b]),
