@@ -186,7 +186,7 @@ read trackers go to the data macros as before. The two lanes can write both
 halves of a line in one cycle, and two halves of the same position wait one
 cycle in the fill queue.
 
-A write completion reads the host half array at A with its tracker index and
+A write completion reads the host half array at T1 with its tracker index and
 the commit buffer line at T2. The line it writes is the resent bytes where
 their byte enables are set and the host's bytes elsewhere, so it is a whole
 line write (``DataWrite``) with no read of the macros and no merge bubble. A
