@@ -17,3 +17,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/common/hwd_sram_sp.sv" -match "*rdata_p
 // each user leaves open the form it does not need.
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/axi/hwd_axi_port.sv"
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/chan/hwd_d2h_tx.sv"
+
+// Parked snoops are answered by the completion's own result, so the snoop
+// engine keeps the retire inputs of the top-level wiring but reads neither.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/snp/hwd_snoop_eng.sv" -match "*retire_*"

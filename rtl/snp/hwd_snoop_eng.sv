@@ -18,6 +18,7 @@ module hwd_snoop_eng
   output logic        [NumBanks-1:0]     op_valid_o,
   input  logic        [NumBanks-1:0]     op_ready_i,
   output snp_op_t     [NumBanks-1:0]     op_o,
+  input  logic        [NumBanks-1:0]     op_park_i,
   output logic        [NumBanks-1:0]     backlog_o,
   input  logic        [NumBanks-1:0]     result_valid_i,
   input  snp_result_t [NumBanks-1:0]     result_i,
@@ -47,26 +48,23 @@ module hwd_snoop_eng
 
   localparam int unsigned CountW = SnpSlotW + 1;
 
-  // woken per bank, queued per bank, response, data, victim read
-  localparam int unsigned SelWoken  = 0;
-  localparam int unsigned SelQueued = NumBanks;
-  localparam int unsigned SelRsp    = 2 * NumBanks;
+  // queued per bank, response, data, victim copy
+  localparam int unsigned SelQueued = 0;
+  localparam int unsigned SelRsp    = NumBanks;
   localparam int unsigned SelData   = SelRsp + 1;
-  localparam int unsigned SelVbRead = SelData + 1;
-  localparam int unsigned NumSel    = SelVbRead + 1;
+  localparam int unsigned SelVbCopy = SelData + 1;
+  localparam int unsigned NumSel    = SelVbCopy + 1;
 
   typedef enum logic [3:0] {
     SlotFree     = 4'd0,
     SlotQueued   = 4'd1,
-    SlotWoken    = 4'd2,
-    SlotOffered  = 4'd3,
-    SlotInPipe   = 4'd4,
-    SlotParked   = 4'd5,
-    SlotRespond  = 4'd6,
-    SlotRspOut   = 4'd7,
-    SlotDataWait = 4'd8,
-    SlotVbRead   = 4'd9,
-    SlotDataOut  = 4'd10
+    SlotOffered  = 4'd2,
+    SlotInPipe   = 4'd3,
+    SlotParked   = 4'd4,
+    SlotRespond  = 4'd5,
+    SlotRspOut   = 4'd6,
+    SlotDataWait = 4'd7,
+    SlotDataOut  = 4'd8
   } slot_state_e;
 
   typedef logic [NumSnpSlots-1:0] slot_vec_t;
@@ -104,11 +102,10 @@ module hwd_snoop_eng
   h2d_req_op_e opcode_q     [NumSnpSlots];
   uqid_t       uqid_q       [NumSnpSlots];
   line_addr_t  addr_q       [NumSnpSlots];
-  trk_idx_t    trk_q        [NumSnpSlots];
-  sdb_idx_t    sdb_q        [NumSnpSlots];
   d2h_rsp_op_e rsp_q        [NumSnpSlots];
   slot_vec_t   need_data_q;
   slot_vec_t   from_victim_q;
+  slot_vec_t   vb_copy_q;
   vic_idx_t    vic_q        [NumSnpSlots];
 
   slot_vec_t   live;
@@ -170,17 +167,15 @@ module hwd_snoop_eng
   // ===========================================================================
 
   // A snoop that repeats the line of a live snoop waits until that snoop has
-  // finished, so the two are answered in arrival order.
-  slot_vec_t                 dup_clear;
-  logic      [NumBanks-1:0]  op_valid_q;
-  snp_op_t   [NumBanks-1:0]  op_q;
-  logic      [NumBanks-1:0]  op_take;
-  logic      [NumBanks-1:0]  has_cand;
-  snp_slot_t [NumBanks-1:0]  pick_slot;
-  logic      [NumBanks-1:0]  sdb_req;
-  logic      [NumBanks-1:0]  sdb_gnt;
-  sdb_idx_t  [NumBanks-1:0]  sdb_idx;
-  logic      [NumBanks-1:0]  op_load;
+  // finished, so the two are answered in arrival order. Every slot owns its
+  // buffer line, so a presented snoop names its slot as the line.
+  slot_vec_t                dup_clear;
+  logic      [NumBanks-1:0] op_valid_q;
+  snp_op_t   [NumBanks-1:0] op_q;
+  logic      [NumBanks-1:0] op_take;
+  logic      [NumBanks-1:0] has_cand;
+  snp_slot_t [NumBanks-1:0] pick_slot;
+  logic      [NumBanks-1:0] op_load;
 
   always_comb begin
     for (int s = 0; s < NumSnpSlots; s++) begin
@@ -191,16 +186,13 @@ module hwd_snoop_eng
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       for (int s = 0; s < NumSnpSlots; s++) begin
-        cand[SelWoken+b][s]  = (state_q[s] == SlotWoken) && (addr_bank(addr_q[s]) == bank_t'(b));
         cand[SelQueued+b][s] = (state_q[s] == SlotQueued) && !dup_wait_q[s] &&
                                (addr_bank(addr_q[s]) == bank_t'(b));
       end
-      has_cand[b]  = (|oldest[SelWoken+b]) || (|oldest[SelQueued+b]);
-      pick_slot[b] = (|oldest[SelWoken+b]) ? encode(oldest[SelWoken+b]) :
-                                             encode(oldest[SelQueued+b]);
+      has_cand[b]  = |oldest[SelQueued+b];
+      pick_slot[b] = encode(oldest[SelQueued+b]);
       op_take[b]   = op_valid_q[b] && op_ready_i[b];
-      sdb_req[b]   = has_cand[b] && (!op_valid_q[b] || op_ready_i[b]);
-      op_load[b]   = sdb_req[b] && sdb_gnt[b];
+      op_load[b]   = has_cand[b] && (!op_valid_q[b] || op_ready_i[b]);
     end
   end
 
@@ -224,7 +216,7 @@ module hwd_snoop_eng
         op_q[b].slot    <= pick_slot[b];
         op_q[b].opcode  <= opcode_q[pick_slot[b]];
         op_q[b].addr    <= addr_q[pick_slot[b]];
-        op_q[b].sdb_idx <= sdb_idx[b];
+        op_q[b].sdb_idx <= sdb_idx_t'(pick_slot[b]);
       end
     end
   end
@@ -233,67 +225,73 @@ module hwd_snoop_eng
   assign op_o       = op_q;
 
   // ===========================================================================
-  // Snoop data buffer
+  // Pipeline results
   // ===========================================================================
 
-  logic [SnpDataLines-1:0] sdb_release;
-  logic [SnpDataLines-1:0] sdb_full;
-  sdb_idx_t                sdb_rd_idx;
-  line_t                   sdb_rd_data;
-
-  hwd_snoop_dbuf u_dbuf (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .reserve_req_i (sdb_req),
-    .reserve_gnt_o (sdb_gnt),
-    .reserve_idx_o (sdb_idx),
-    .line_valid_i  (line_valid_i),
-    .line_i        (line_i),
-    .release_i     (sdb_release),
-    .full_o        (sdb_full),
-    .rd_idx_i      (sdb_rd_idx),
-    .rd_data_o     (sdb_rd_data)
-  );
-
-  // ===========================================================================
-  // Pipeline results and retires
-  // ===========================================================================
-
-  slot_vec_t                        result_park;
-  slot_vec_t                        result_done;
-  slot_vec_t                        result_wake;
-  slot_vec_t                        retire_hit;
+  // A result for an in-flight slot is its decision at T2, and a result with
+  // no park for a parked slot is the answer of its tracker's completion.
+  slot_vec_t                               result_park;
+  slot_vec_t                               result_done;
   logic      [NumSnpSlots-1:0][BankW-1:0] result_bank;
 
   always_comb begin
     result_park = '0;
     result_done = '0;
-    result_wake = '0;
     result_bank = '0;
-    retire_hit  = '0;
     for (int b = 0; b < NumBanks; b++) begin
       if (result_valid_i[b]) begin
         result_bank[result_i[b].slot] = BankW'(b);
         if (result_i[b].park) begin
           result_park[result_i[b].slot] = 1'b1;
-          // The tracker can retire in the cycle the park is reported.
-          if (retire_valid_i[b] && retire_idx_i[b] == result_i[b].trk) begin
-            result_wake[result_i[b].slot] = 1'b1;
-          end
         end else begin
           result_done[result_i[b].slot] = 1'b1;
         end
       end
     end
+  end
+
+  // ===========================================================================
+  // Snoop data buffer
+  // ===========================================================================
+
+  logic      vb_copy_valid;
+  snp_slot_t vb_copy_slot;
+  slot_vec_t sdb_clear;
+  slot_vec_t sdb_full;
+  sdb_idx_t  sdb_rd_idx;
+  line_t     sdb_rd_data;
+
+  hwd_snoop_dbuf u_dbuf (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .line_valid_i (line_valid_i),
+    .line_i       (line_i),
+    .copy_valid_i (vb_copy_valid),
+    .copy_idx_i   (sdb_idx_t'(vb_copy_slot)),
+    .copy_data_i  (vb_rd_line_i.data),
+    .clear_i      (sdb_clear),
+    .full_o       (sdb_full),
+    .rd_idx_i     (sdb_rd_idx),
+    .rd_data_o    (sdb_rd_data)
+  );
+
+  // ===========================================================================
+  // Victim entry copy
+  // ===========================================================================
+
+  // The entry is read in the cycle after T2 and its line is copied into the
+  // slot's own line, so a later release and reuse of the entry cannot change
+  // the data. An entry whose line has not landed yet is read again in the
+  // next cycle, and it cannot be released before its line was pulled.
+  always_comb begin
     for (int s = 0; s < NumSnpSlots; s++) begin
-      for (int b = 0; b < NumBanks; b++) begin
-        if (retire_valid_i[b] && (state_q[s] == SlotParked) &&
-            (addr_bank(addr_q[s]) == bank_t'(b)) && (trk_q[s] == retire_idx_i[b])) begin
-          retire_hit[s] = 1'b1;
-        end
-      end
+      cand[SelVbCopy][s] = vb_copy_q[s];
     end
   end
+
+  assign vb_copy_slot  = encode(oldest[SelVbCopy]);
+  assign vb_rd_idx_o   = vic_q[vb_copy_slot];
+  assign vb_copy_valid = (|oldest[SelVbCopy]) && vb_rd_line_i.valid;
 
   // ===========================================================================
   // D2H Response
@@ -341,25 +339,6 @@ module hwd_snoop_eng
   assign d2h_rsp_o       = rsp_out_q;
 
   // ===========================================================================
-  // Victim entry read
-  // ===========================================================================
-
-  logic      vrd_valid_q;
-  snp_slot_t vrd_slot_q;
-  vic_idx_t  vrd_idx_q;
-  logic      vrd_load;
-  logic      vrd_done;
-  snp_slot_t vrd_pick;
-
-  always_comb begin
-    for (int s = 0; s < NumSnpSlots; s++) begin
-      cand[SelVbRead][s] = (state_q[s] == SlotDataWait) && from_victim_q[s];
-    end
-  end
-
-  assign vrd_pick = encode(oldest[SelVbRead]);
-
-  // ===========================================================================
   // D2H Data
   // ===========================================================================
 
@@ -372,40 +351,25 @@ module hwd_snoop_eng
 
   always_comb begin
     for (int s = 0; s < NumSnpSlots; s++) begin
-      cand[SelData][s] = ((state_q[s] == SlotDataWait) && !from_victim_q[s] &&
-                          sdb_full[sdb_q[s]]) ||
-                         ((state_q[s] == SlotVbRead) && vb_rd_line_i.valid);
+      cand[SelData][s] = (state_q[s] == SlotDataWait) && sdb_full[s];
     end
   end
 
   assign data_pick  = encode(oldest[SelData]);
   assign data_load  = (|oldest[SelData]) && (!data_valid_q || d2h_data_ready_i);
   assign data_take  = data_valid_q && d2h_data_ready_i;
-  assign sdb_rd_idx = sdb_q[data_pick];
-  assign vrd_done   = data_load && from_victim_q[data_pick];
-  assign vrd_load   = (!vrd_valid_q || vrd_done) && (|oldest[SelVbRead]);
+  assign sdb_rd_idx = sdb_idx_t'(data_pick);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_valid_q <= 1'b0;
       data_slot_q  <= '0;
-      vrd_valid_q  <= 1'b0;
-      vrd_slot_q   <= '0;
-      vrd_idx_q    <= '0;
     end else begin
       if (data_load) begin
         data_valid_q <= 1'b1;
         data_slot_q  <= data_pick;
       end else if (d2h_data_ready_i) begin
         data_valid_q <= 1'b0;
-      end
-
-      if (vrd_load) begin
-        vrd_valid_q <= 1'b1;
-        vrd_slot_q  <= vrd_pick;
-        vrd_idx_q   <= vic_q[vrd_pick];
-      end else if (vrd_done) begin
-        vrd_valid_q <= 1'b0;
       end
     end
   end
@@ -414,32 +378,20 @@ module hwd_snoop_eng
     if (data_load) begin
       data_out_q.uqid <= uqid_q[data_pick];
       data_out_q.be   <= '1;
-      data_out_q.data <= from_victim_q[data_pick] ? vb_rd_line_i.data : sdb_rd_data;
+      data_out_q.data <= sdb_rd_data;
     end
   end
 
-  assign vb_rd_idx_o      = vrd_idx_q;
+  // a line is empty again once it is in the output register
+  always_comb begin
+    sdb_clear = '0;
+    if (data_load) begin
+      sdb_clear[data_pick] = 1'b1;
+    end
+  end
+
   assign d2h_data_valid_o = data_valid_q;
   assign d2h_data_o       = data_out_q;
-
-  // ===========================================================================
-  // Line give-back
-  // ===========================================================================
-
-  // A line goes back on park, on a result that sends no line from the cache,
-  // and once its line is copied into the D2H Data register.
-  always_comb begin
-    sdb_release = '0;
-    for (int b = 0; b < NumBanks; b++) begin
-      if (result_valid_i[b] &&
-          (result_i[b].park || !result_i[b].data || result_i[b].from_victim)) begin
-        sdb_release[sdb_q[result_i[b].slot]] = 1'b1;
-      end
-    end
-    if (data_load && !from_victim_q[data_pick]) begin
-      sdb_release[sdb_q[data_pick]] = 1'b1;
-    end
-  end
 
   // ===========================================================================
   // Slot state
@@ -447,17 +399,20 @@ module hwd_snoop_eng
 
   slot_vec_t  offer_hit;
   slot_vec_t  take_hit;
+  slot_vec_t  park_hit;
   logic [1:0] free_events;
 
   always_comb begin
     offer_hit = '0;
     take_hit  = '0;
+    park_hit  = '0;
     for (int b = 0; b < NumBanks; b++) begin
       if (op_load[b]) begin
         offer_hit[pick_slot[b]] = 1'b1;
       end
       if (op_take[b]) begin
         take_hit[op_q[b].slot] = 1'b1;
+        park_hit[op_q[b].slot] = op_park_i[b];
       end
     end
   end
@@ -468,41 +423,41 @@ module hwd_snoop_eng
       state_d[s] = state_q[s];
       unique case (state_q[s])
         SlotFree: begin
-          if (accept && accept_slot == snp_slot_t'(s)) begin
+          if (accept && (accept_slot == snp_slot_t'(s))) begin
             state_d[s] = SlotQueued;
           end
         end
-        SlotQueued, SlotWoken: begin
+        SlotQueued: begin
           if (offer_hit[s]) begin
             state_d[s] = SlotOffered;
           end
         end
         SlotOffered: begin
-          if (take_hit[s]) begin
+          if (park_hit[s]) begin
+            state_d[s] = SlotParked;
+          end else if (take_hit[s]) begin
             state_d[s] = SlotInPipe;
           end
         end
         SlotInPipe: begin
-          if (result_wake[s]) begin
-            state_d[s] = SlotWoken;
-          end else if (result_park[s]) begin
+          if (result_park[s]) begin
             state_d[s] = SlotParked;
           end else if (result_done[s]) begin
             state_d[s] = SlotRespond;
           end
         end
         SlotParked: begin
-          if (retire_hit[s]) begin
-            state_d[s] = SlotWoken;
+          if (result_done[s]) begin
+            state_d[s] = SlotRespond;
           end
         end
         SlotRespond: begin
-          if (rsp_load && rsp_pick == snp_slot_t'(s)) begin
+          if (rsp_load && (rsp_pick == snp_slot_t'(s))) begin
             state_d[s] = SlotRspOut;
           end
         end
         SlotRspOut: begin
-          if (rsp_take && rsp_slot_q == snp_slot_t'(s)) begin
+          if (rsp_take && (rsp_slot_q == snp_slot_t'(s))) begin
             if (need_data_q[s]) begin
               state_d[s] = SlotDataWait;
             end else begin
@@ -512,19 +467,12 @@ module hwd_snoop_eng
           end
         end
         SlotDataWait: begin
-          if (vrd_load && vrd_pick == snp_slot_t'(s)) begin
-            state_d[s] = SlotVbRead;
-          end else if (data_load && data_pick == snp_slot_t'(s)) begin
-            state_d[s] = SlotDataOut;
-          end
-        end
-        SlotVbRead: begin
-          if (data_load && data_pick == snp_slot_t'(s)) begin
+          if (data_load && (data_pick == snp_slot_t'(s))) begin
             state_d[s] = SlotDataOut;
           end
         end
         SlotDataOut: begin
-          if (data_take && data_slot_q == snp_slot_t'(s)) begin
+          if (data_take && (data_slot_q == snp_slot_t'(s))) begin
             state_d[s]  = SlotFree;
             free_events = free_events + 1'b1;
           end
@@ -545,18 +493,23 @@ module hwd_snoop_eng
       dup_wait_q    <= '0;
       need_data_q   <= '0;
       from_victim_q <= '0;
+      vb_copy_q     <= '0;
     end else begin
       for (int s = 0; s < NumSnpSlots; s++) begin
         state_q[s] <= state_d[s];
-        if (accept && accept_slot == snp_slot_t'(s)) begin
+        if (accept && (accept_slot == snp_slot_t'(s))) begin
           dup_wait_q[s] <= dup;
           dup_pred_q[s] <= encode(dup_youngest);
         end else if (dup_clear[s]) begin
           dup_wait_q[s] <= 1'b0;
         end
-        if (result_done[s] && state_q[s] == SlotInPipe) begin
+        if (result_done[s]) begin
           need_data_q[s]   <= result_i[result_bank[s]].data;
           from_victim_q[s] <= result_i[result_bank[s]].from_victim;
+          vb_copy_q[s]     <= result_i[result_bank[s]].data &&
+                              result_i[result_bank[s]].from_victim;
+        end else if (vb_copy_valid && (vb_copy_slot == snp_slot_t'(s))) begin
+          vb_copy_q[s] <= 1'b0;
         end
       end
     end
@@ -564,18 +517,10 @@ module hwd_snoop_eng
 
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < NumSnpSlots; s++) begin
-      if (accept && accept_slot == snp_slot_t'(s)) begin
+      if (accept && (accept_slot == snp_slot_t'(s))) begin
         opcode_q[s] <= h2d_req_i.opcode;
         uqid_q[s]   <= h2d_req_i.uqid;
         addr_q[s]   <= h2d_req_i.addr;
-      end
-      for (int b = 0; b < NumBanks; b++) begin
-        if (op_load[b] && pick_slot[b] == snp_slot_t'(s)) begin
-          sdb_q[s] <= sdb_idx[b];
-        end
-      end
-      if (result_park[s]) begin
-        trk_q[s] <= result_i[result_bank[s]].trk;
       end
       if (result_done[s]) begin
         rsp_q[s] <= result_i[result_bank[s]].rsp;
@@ -593,19 +538,19 @@ module hwd_snoop_eng
   logic                                slot_free_q;
   logic     [NumBanks-1:0][CountW-1:0] waiting;
   logic     [NumBanks-1:0]             backlog_q;
-  logic     [CountW-1:0]               live_next;
+  logic     [CountW-1:0]               live_now;
   logic     [CountW-1:0]               live_q;
   err_evt_t                            err_q;
 
   // Up to two slots can free in one cycle, and each one is one pulse.
   assign free_total = (CountW + 1)'(free_pend_q) + (CountW + 1)'(free_events);
 
+  // The count is taken from the slot registers, not from the next state,
+  // which depends on the pipeline's ready late in the cycle.
   always_comb begin
-    live_next = '0;
+    live_now = '0;
     for (int s = 0; s < NumSnpSlots; s++) begin
-      if (state_d[s] != SlotFree) begin
-        live_next = live_next + 1'b1;
-      end
+      live_now = live_now + CountW'(live[s]);
     end
   end
 
@@ -613,8 +558,7 @@ module hwd_snoop_eng
     for (int b = 0; b < NumBanks; b++) begin
       waiting[b] = '0;
       for (int s = 0; s < NumSnpSlots; s++) begin
-        if (((state_q[s] == SlotQueued) || (state_q[s] == SlotWoken) ||
-             (state_q[s] == SlotOffered)) &&
+        if (((state_q[s] == SlotQueued) || (state_q[s] == SlotOffered)) &&
             (addr_bank(addr_q[s]) == bank_t'(b))) begin
           waiting[b] = waiting[b] + 1'b1;
         end
@@ -637,7 +581,7 @@ module hwd_snoop_eng
         backlog_q[b] <= (waiting[b] > CountW'(SnpBacklog));
       end
 
-      live_q <= live_next;
+      live_q <= live_now;
 
       err_q.valid <= accept && dup;
       err_q.cls   <= ErrSnpDup;
@@ -659,13 +603,22 @@ module hwd_snoop_eng
     `HWD_ASSERT_STABLE(a_op_held, op_valid_o[b], op_ready_i[b], op_o[b], clk_i, rst_ni)
     `HWD_ASSERT(a_op_bank, op_valid_o[b] |-> addr_bank(op_o[b].addr) == bank_t'(b), clk_i,
                 rst_ni)
-    `HWD_ASSERT(a_result_in_pipe,
-                result_valid_i[b] |-> state_q[result_i[b].slot] == SlotInPipe &&
-                addr_bank(addr_q[result_i[b].slot]) == bank_t'(b),
+    `HWD_ASSERT(a_op_sdb_slot, op_valid_o[b] |-> op_o[b].sdb_idx == sdb_idx_t'(op_o[b].slot),
+                clk_i, rst_ni)
+    `HWD_ASSERT(a_result_slot,
+                result_valid_i[b] |->
+                ((state_q[result_i[b].slot] == SlotInPipe) ||
+                 ((state_q[result_i[b].slot] == SlotParked) && !result_i[b].park)) &&
+                (addr_bank(addr_q[result_i[b].slot]) == bank_t'(b)),
                 clk_i, rst_ni)
     `HWD_ASSERT(a_result_data_rsp,
                 result_valid_i[b] && !result_i[b].park |->
                 result_i[b].data == (result_i[b].rsp inside {RspSFwdM, RspIFwdM, RspVFwdV}),
+                clk_i, rst_ni)
+    `HWD_ASSERT(a_line_expected,
+                line_valid_i[b] && (line_i[b].dst == DstSnoop) |->
+                need_data_q[line_i[b].sdb_idx] && !from_victim_q[line_i[b].sdb_idx] &&
+                (state_q[line_i[b].sdb_idx] inside {SlotRespond, SlotRspOut, SlotDataWait}),
                 clk_i, rst_ni)
   end
 
@@ -675,9 +628,15 @@ module hwd_snoop_eng
   `HWD_ASSERT(a_rsp_slot, d2h_rsp_valid_o |-> state_q[rsp_slot_q] == SlotRspOut, clk_i, rst_ni)
   `HWD_ASSERT(a_data_slot, d2h_data_valid_o |-> state_q[data_slot_q] == SlotDataOut, clk_i,
               rst_ni)
-  `HWD_ASSERT(a_vrd_slot, vrd_valid_q |-> state_q[vrd_slot_q] == SlotVbRead, clk_i, rst_ni)
+  `HWD_ASSERT(a_vb_copy_live, (vb_copy_q & ~need_data_q) == '0, clk_i, rst_ni)
+  `HWD_ASSERT(a_data_after_copy, (vb_copy_q & sdb_full) == '0, clk_i, rst_ni)
+  `HWD_ASSERT(a_free_line_empty, (free_vec & sdb_full) == '0, clk_i, rst_ni)
   `HWD_ASSERT(a_free_pend_range, free_pend_q <= CountW'(NumSnpSlots), clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_result_known, result_valid_i, clk_i, rst_ni)
-  `HWD_ASSERT_KNOWN(a_retire_known, retire_valid_i, clk_i, rst_ni)
+  `HWD_ASSERT_KNOWN(a_park_known, op_park_i, clk_i, rst_ni)
+
+  `HWD_COVER(c_park_at_presentation, |(op_valid_o & op_ready_i & op_park_i), clk_i, rst_ni)
+  `HWD_COVER(c_vb_copy_wait, (|vb_copy_q) && !vb_rd_line_i.valid, clk_i, rst_ni)
+  `HWD_COVER(c_vb_copy_two, !$onehot0(vb_copy_q), clk_i, rst_ni)
 
 endmodule

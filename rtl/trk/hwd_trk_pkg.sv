@@ -23,21 +23,24 @@ package hwd_trk_pkg;
     vic_idx_t    vb_idx;
   } trk_rec_t;
 
-  // progress and links, reset
+  // progress, links and park record, reset
   typedef struct packed {
-    trk_state_e state;
-    logic       issued;
-    logic       got_go;
-    mesi_e      go_state;
-    logic       go_err;
-    logic [1:0] seen;
-    logic [1:0] rcv;
-    logic [1:0] wr;
-    logic       parked;
-    logic       succ_valid;
-    trk_idx_t   succ;
-    trk_idx_t   tail;
-    logic       inrange;
+    trk_state_e  state;
+    logic        issued;
+    logic        got_go;
+    mesi_e       go_state;
+    logic        go_err;
+    logic        owned_replay;
+    logic [1:0]  seen;
+    logic [1:0]  rcv;
+    logic [1:0]  wr;
+    logic        parked;
+    snp_slot_t   snp_slot;
+    h2d_req_op_e snp_op;
+    logic        succ_valid;
+    trk_idx_t    succ;
+    trk_idx_t    tail;
+    logic        inrange;
   } trk_ctl_t;
 
   // ===========================================================================

@@ -111,6 +111,7 @@ module hwd_trk_rx
   // lane stage
   logic     [NumDataLanes-1:0] stage_fill_q;
   logic     [NumDataLanes-1:0] stage_rb_q;
+  logic     [NumDataLanes-1:0] stage_write_q;
   trk_idx_t [NumDataLanes-1:0] stage_trk_q;
   logic     [NumDataLanes-1:0] stage_half_q;
   set_t     [NumDataLanes-1:0] stage_set_q;
@@ -142,6 +143,7 @@ module hwd_trk_rx
     assign data_rec[l]         = rec_i[data_idx[l]];
 
     assign fill_valid_o[l]      = stage_fill_q[l];
+    assign fill_o[l].write      = stage_write_q[l];
     assign fill_o[l].set        = stage_set_q[l];
     assign fill_o[l].way        = stage_way_q[l];
     assign fill_o[l].trk        = stage_trk_q[l];
@@ -223,13 +225,14 @@ module hwd_trk_rx
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < NumDataLanes; l++) begin
       if (data_take[l]) begin
-        stage_trk_q[l]  <= data_idx[l];
-        stage_half_q[l] <= h2d_data_i[l].half;
-        stage_set_q[l]  <= addr_set(data_rec[l].addr);
-        stage_way_q[l]  <= data_rec[l].way;
-        stage_port_q[l] <= data_rec[l].port;
-        stage_buf_q[l]  <= data_rec[l].buf_idx;
-        stage_data_q[l] <= h2d_data_i[l].data;
+        stage_trk_q[l]   <= data_idx[l];
+        stage_half_q[l]  <= h2d_data_i[l].half;
+        stage_write_q[l] <= data_rec[l].write;
+        stage_set_q[l]   <= addr_set(data_rec[l].addr);
+        stage_way_q[l]   <= data_rec[l].way;
+        stage_port_q[l]  <= data_rec[l].port;
+        stage_buf_q[l]   <= data_rec[l].buf_idx;
+        stage_data_q[l]  <= h2d_data_i[l].data;
       end
     end
   end

@@ -37,9 +37,10 @@ module hwd_trk_sched
 
   // write line resend
   output logic        [  NumPorts-1:0]        resend_valid_o,
-  output buf_idx_t                            resend_idx_o,
+  output resend_req_t                         resend_o,
   input  logic        [  NumPorts-1:0]        resend_ready_i,
   input  logic                                commit_loaded_i,
+  input  commit_idx_t                         commit_loaded_idx_i,
   input  logic                                retire_valid_i,
   input  trk_idx_t                            retire_idx_i
 );
@@ -47,6 +48,10 @@ module hwd_trk_sched
   `include "hwd_assert.svh"
 
   localparam int unsigned BankSelW = CqidW - TrkIdxW;
+  localparam int unsigned LineCntW = $clog2(CommitDepth + 1);
+
+  // commit lines that trackers without a parked snoop may hold
+  localparam int unsigned PlainLines = CommitDepth / 2;
 
   // ===========================================================================
   // Candidate vectors
@@ -65,49 +70,41 @@ module hwd_trk_sched
   logic [TrkPerBank-1:0] replay_vec;
   logic [TrkPerBank-1:0] commit_vec;
 
-  // commit buffer entries, in the data array's load order
+  // commit buffer lines, taken and freed in any order
   logic        [CommitDepth-1:0] cb_busy_q;
   logic        [CommitDepth-1:0] cb_loaded_q;
   trk_idx_t    [CommitDepth-1:0] cb_trk_q;
-  commit_idx_t                   cb_req_ptr_q;
-  commit_idx_t                   cb_load_ptr_q;
-  logic        [ TrkPerBank-1:0] cb_held_vec;
-  logic        [ TrkPerBank-1:0] cb_loaded_vec;
+  logic        [ TrkPerBank-1:0] trk_held_q;
+  commit_idx_t [ TrkPerBank-1:0] trk_line_q;
+  logic        [ TrkPerBank-1:0] trk_loaded;
 
-  always_comb begin
-    cb_held_vec   = '0;
-    cb_loaded_vec = '0;
-    for (int c = 0; c < CommitDepth; c++) begin
-      if (cb_busy_q[c]) begin
-        cb_held_vec[cb_trk_q[c]] = 1'b1;
-      end
-      if (cb_busy_q[c] && cb_loaded_q[c]) begin
-        cb_loaded_vec[cb_trk_q[c]] = 1'b1;
-      end
-    end
+  for (genvar i = 0; i < TrkPerBank; i++) begin : g_trk_line
+    assign trk_loaded[i] = trk_held_q[i] && cb_loaded_q[trk_line_q[i]];
   end
 
   always_comb begin
     for (int i = 0; i < TrkPerBank; i++) begin
-      logic read_done;
+      logic end_done;
       logic write_done;
       logic held;
 
       held = op_valid_q && (op_q.idx == trk_idx_t'(i));
 
-      read_done = (ctl_i[i].state == TrkIssued) && !rec_i[i].write &&
-                  (ctl_i[i].got_go || (rec_i[i].opcode == D2hRdCurr)) &&
-                  trk_halves_done(ctl_i[i].rcv, ctl_i[i].wr, rec_i[i].has_way,
-                                  rec_i[i].opcode);
-      write_done = (ctl_i[i].state == TrkCommit) && cb_loaded_vec[i];
+      // Reads, and writes that ended with an error GO, complete from
+      // TrkIssued once every half the opcode carries is in.
+      end_done = (ctl_i[i].state == TrkIssued) && (!rec_i[i].write || ctl_i[i].go_err) &&
+                 (ctl_i[i].got_go || (rec_i[i].opcode == D2hRdCurr)) &&
+                 trk_halves_done(ctl_i[i].rcv, ctl_i[i].wr, rec_i[i].has_way,
+                                 rec_i[i].opcode);
+      write_done = (ctl_i[i].state == TrkCommit) && trk_loaded[i];
 
       free_vec[i]   = (ctl_i[i].state == TrkFree);
       ready_vec[i]  = (ctl_i[i].state == TrkReady) &&
                       !(slot_valid_q && (slot_idx_q == trk_idx_t'(i)));
-      done_vec[i]   = (read_done || write_done) && !held;
-      urgent_vec[i] = done_vec[i] && (ctl_i[i].parked || write_done);
+      done_vec[i]   = (end_done || write_done) && !held;
+      urgent_vec[i] = done_vec[i] && ctl_i[i].parked;
       replay_vec[i] = (ctl_i[i].state == TrkReplay) && !held;
-      commit_vec[i] = (ctl_i[i].state == TrkCommit) && !cb_held_vec[i];
+      commit_vec[i] = (ctl_i[i].state == TrkCommit) && !trk_held_q[i];
     end
   end
 
@@ -237,14 +234,7 @@ module hwd_trk_sched
     .idx_o   (op_pick_idx)
   );
 
-  always_comb begin
-    op_pick_commit = '0;
-    for (int c = 0; c < CommitDepth; c++) begin
-      if (cb_busy_q[c] && (cb_trk_q[c] == op_pick_idx)) begin
-        op_pick_commit = commit_idx_t'(c);
-      end
-    end
-  end
+  assign op_pick_commit = trk_line_q[op_pick_idx];
 
   assign op_load = !op_valid_q || op_ready_i;
 
@@ -256,21 +246,22 @@ module hwd_trk_sched
     end else if (op_load) begin
       op_valid_q <= op_pick_valid;
       if (op_pick_valid) begin
-        op_q.kind       <= op_pick_replay ? TrkOpReplay : TrkOpComplete;
-        op_q.urgent     <= op_pick_urgent;
-        op_q.idx        <= op_pick_idx;
-        op_q.opcode     <= rec_i[op_pick_idx].opcode;
-        op_q.go_state   <= ctl_i[op_pick_idx].go_state;
-        op_q.go_err     <= ctl_i[op_pick_idx].go_err;
-        op_q.addr       <= rec_i[op_pick_idx].addr;
-        op_q.has_way    <= rec_i[op_pick_idx].has_way;
-        op_q.way        <= rec_i[op_pick_idx].way;
-        op_q.write      <= rec_i[op_pick_idx].write;
-        op_q.full       <= rec_i[op_pick_idx].full;
-        op_q.port       <= rec_i[op_pick_idx].port;
-        op_q.buf_idx    <= rec_i[op_pick_idx].buf_idx;
-        op_q.commit_idx <= op_pick_commit;
-        op_ptr_q        <= op_pick_idx + 1'b1;
+        op_q.kind         <= op_pick_replay ? TrkOpReplay : TrkOpComplete;
+        op_q.urgent       <= op_pick_urgent;
+        op_q.idx          <= op_pick_idx;
+        op_q.opcode       <= rec_i[op_pick_idx].opcode;
+        op_q.go_state     <= ctl_i[op_pick_idx].go_state;
+        op_q.go_err       <= ctl_i[op_pick_idx].go_err;
+        op_q.addr         <= rec_i[op_pick_idx].addr;
+        op_q.has_way      <= rec_i[op_pick_idx].has_way;
+        op_q.way          <= rec_i[op_pick_idx].way;
+        op_q.write        <= rec_i[op_pick_idx].write;
+        op_q.full         <= rec_i[op_pick_idx].full;
+        op_q.owned_replay <= ctl_i[op_pick_idx].owned_replay;
+        op_q.port         <= rec_i[op_pick_idx].port;
+        op_q.buf_idx      <= rec_i[op_pick_idx].buf_idx;
+        op_q.commit_idx   <= op_pick_commit;
+        op_ptr_q          <= op_pick_idx + 1'b1;
       end
     end else if ((op_q.kind == TrkOpComplete) && ctl_i[op_q.idx].parked) begin
       // A snoop that parks on an offered op raises it in place, because the
@@ -286,25 +277,47 @@ module hwd_trk_sched
   // Write line resend
   // ===========================================================================
 
-  // An entry is reserved when its request is picked and freed when the
-  // completion that merges it retires. Entries are taken strictly in ring
-  // order to match the data array, so a late retire holds back the ring.
-  logic [TrkPerBank-1:0] rs_class;
-  logic [TrkPerBank-1:0] rs_parked;
-  logic [  NumPorts-1:0] rs_valid_q;
-  buf_idx_t              rs_buf_q;
-  trk_idx_t              rs_ptr_q;
-  logic                  rs_pick_valid;
-  trk_idx_t              rs_pick_idx;
-  logic                  rs_fire;
-  logic                  rs_load;
+  // A line is taken when its request is loaded and freed when the completion
+  // that merges it retires. Trackers without a parked snoop hold at most
+  // PlainLines, so a tracker with a parked snoop always finds a free line.
+  logic        [TrkPerBank-1:0]  rs_parked;
+  logic        [TrkPerBank-1:0]  rs_plain;
+  logic        [TrkPerBank-1:0]  rs_class;
+  logic        [CommitDepth-1:0] cb_plain;
+  logic        [LineCntW-1:0]    plain_count;
+  logic                          plain_room;
+  logic                          line_valid;
+  commit_idx_t                   line_idx;
+  logic        [  NumPorts-1:0]  rs_valid_q;
+  resend_req_t                   rs_q;
+  trk_idx_t                      rs_trk_q;
+  trk_idx_t                      rs_ptr_q;
+  logic                          rs_pick_valid;
+  trk_idx_t                      rs_pick_idx;
+  logic                          rs_pick_urgent;
+  logic                          rs_fire;
+  logic                          rs_load;
+
+  always_comb begin
+    for (int c = 0; c < CommitDepth; c++) begin
+      cb_plain[c] = cb_busy_q[c] && !ctl_i[cb_trk_q[c]].parked;
+    end
+    plain_count = '0;
+    for (int c = 0; c < CommitDepth; c++) begin
+      plain_count = plain_count + LineCntW'(cb_plain[c]);
+    end
+  end
+
+  assign plain_room = (plain_count < LineCntW'(PlainLines));
 
   // trackers with a parked snoop first
   always_comb begin
     for (int i = 0; i < TrkPerBank; i++) begin
       rs_parked[i] = commit_vec[i] && ctl_i[i].parked;
+      rs_plain[i]  = commit_vec[i] && !ctl_i[i].parked && plain_room;
     end
-    rs_class = (|rs_parked) ? rs_parked : commit_vec;
+    rs_pick_urgent = |rs_parked;
+    rs_class       = rs_pick_urgent ? rs_parked : rs_plain;
   end
 
   hwd_trk_rr #(
@@ -316,53 +329,66 @@ module hwd_trk_sched
     .idx_o   (rs_pick_idx)
   );
 
-  assign rs_fire = |(rs_valid_q & resend_ready_i);
-  assign rs_load = (!(|rs_valid_q) || rs_fire) && !cb_busy_q[cb_req_ptr_q] && rs_pick_valid;
+  hwd_trk_ffs #(
+    .Width (CommitDepth)
+  ) u_line_free (
+    .req_i   (~cb_busy_q),
+    .valid_o (line_valid),
+    .idx_o   (line_idx)
+  );
 
-  // request to the port
+  assign rs_fire = |(rs_valid_q & resend_ready_i);
+  assign rs_load = (!(|rs_valid_q) || rs_fire) && line_valid && rs_pick_valid;
+
+  // request to the port, raised to urgent in place when a snoop parks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rs_valid_q <= '0;
-      rs_buf_q   <= '0;
+      rs_q       <= '0;
+      rs_trk_q   <= '0;
       rs_ptr_q   <= '0;
     end else if (rs_load) begin
-      rs_valid_q <= NumPorts'(1) << rec_i[rs_pick_idx].port;
-      rs_buf_q   <= rec_i[rs_pick_idx].buf_idx;
-      rs_ptr_q   <= rs_pick_idx + 1'b1;
+      rs_valid_q      <= NumPorts'(1) << rec_i[rs_pick_idx].port;
+      rs_q.urgent     <= rs_pick_urgent;
+      rs_q.buf_idx    <= rec_i[rs_pick_idx].buf_idx;
+      rs_q.commit_idx <= line_idx;
+      rs_trk_q        <= rs_pick_idx;
+      rs_ptr_q        <= rs_pick_idx + 1'b1;
     end else if (rs_fire) begin
       rs_valid_q <= '0;
+    end else if (ctl_i[rs_trk_q].parked) begin
+      rs_q.urgent <= 1'b1;
     end
   end
 
-  // commit buffer entries
+  // line and tracker bookkeeping
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cb_busy_q     <= '0;
-      cb_loaded_q   <= '0;
-      cb_trk_q      <= '0;
-      cb_req_ptr_q  <= '0;
-      cb_load_ptr_q <= '0;
+      cb_busy_q   <= '0;
+      cb_loaded_q <= '0;
+      cb_trk_q    <= '0;
+      trk_held_q  <= '0;
+      trk_line_q  <= '0;
     end else begin
-      for (int c = 0; c < CommitDepth; c++) begin
-        if (retire_valid_i && cb_busy_q[c] && (cb_trk_q[c] == retire_idx_i)) begin
-          cb_busy_q[c]   <= 1'b0;
-          cb_loaded_q[c] <= 1'b0;
-        end
+      if (retire_valid_i && trk_held_q[retire_idx_i]) begin
+        cb_busy_q[trk_line_q[retire_idx_i]]   <= 1'b0;
+        cb_loaded_q[trk_line_q[retire_idx_i]] <= 1'b0;
+        trk_held_q[retire_idx_i]              <= 1'b0;
       end
       if (rs_load) begin
-        cb_busy_q[cb_req_ptr_q] <= 1'b1;
-        cb_trk_q[cb_req_ptr_q]  <= rs_pick_idx;
-        cb_req_ptr_q            <= cb_req_ptr_q + 1'b1;
+        cb_busy_q[line_idx]     <= 1'b1;
+        cb_trk_q[line_idx]      <= rs_pick_idx;
+        trk_held_q[rs_pick_idx] <= 1'b1;
+        trk_line_q[rs_pick_idx] <= line_idx;
       end
       if (commit_loaded_i) begin
-        cb_loaded_q[cb_load_ptr_q] <= 1'b1;
-        cb_load_ptr_q              <= cb_load_ptr_q + 1'b1;
+        cb_loaded_q[commit_loaded_idx_i] <= 1'b1;
       end
     end
   end
 
   assign resend_valid_o = rs_valid_q;
-  assign resend_idx_o   = rs_buf_q;
+  assign resend_o       = rs_q;
 
   // ===========================================================================
   // Assertions
@@ -378,40 +404,57 @@ module hwd_trk_sched
   `HWD_ASSERT(a_sched_op_urgent_rise, op_valid_o && !op_ready_i |=>
               !(($past(op_o.urgent)) && !op_o.urgent), clk_i, rst_ni)
   `HWD_ASSERT_STABLE(a_sched_resend_stable, |resend_valid_o, |(resend_valid_o & resend_ready_i),
-                     {resend_valid_o, resend_idx_o}, clk_i, rst_ni)
+                     {resend_valid_o, resend_o.buf_idx, resend_o.commit_idx}, clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_resend_urgent_rise, |resend_valid_o && !(|(resend_valid_o & resend_ready_i))
+              |=> !($past(resend_o.urgent) && !resend_o.urgent), clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_resend_owner_held, |resend_valid_o |->
+              (cb_trk_q[resend_o.commit_idx] == rs_trk_q), clk_i, rst_ni)
   `HWD_ASSERT_ONEHOT0(a_sched_resend_one, resend_valid_o, clk_i, rst_ni)
   `HWD_ASSERT(a_sched_loaded_expected, commit_loaded_i |->
-              cb_busy_q[cb_load_ptr_q] && !cb_loaded_q[cb_load_ptr_q], clk_i, rst_ni)
-  `HWD_ASSERT(a_sched_retire_loaded, retire_valid_i && cb_held_vec[retire_idx_i] |->
-              cb_loaded_vec[retire_idx_i], clk_i, rst_ni)
+              cb_busy_q[commit_loaded_idx_i] && !cb_loaded_q[commit_loaded_idx_i], clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_retire_loaded, retire_valid_i && trk_held_q[retire_idx_i] |->
+              trk_loaded[retire_idx_i], clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_plain_lines, plain_count <= LineCntW'(PlainLines), clk_i, rst_ni)
   `HWD_ASSERT(a_sched_slot_ready, slot_valid_q |-> ctl_i[slot_idx_q].state == TrkReady,
               clk_i, rst_ni)
   `HWD_ASSERT(a_sched_free_offer, free_valid_q |-> ctl_i[free_idx_q].state == TrkFree,
               clk_i, rst_ni)
   for (genvar c = 0; c < CommitDepth; c++) begin : g_cb_assert
     `HWD_ASSERT(a_sched_resend_owner, cb_busy_q[c] |->
-                rec_i[cb_trk_q[c]].write &&
+                rec_i[cb_trk_q[c]].write && trk_held_q[cb_trk_q[c]] &&
+                (trk_line_q[cb_trk_q[c]] == commit_idx_t'(c)) &&
                 (ctl_i[cb_trk_q[c]].state inside {TrkCommit, TrkComplete}), clk_i, rst_ni)
     `HWD_ASSERT(a_sched_loaded_busy, cb_loaded_q[c] |-> cb_busy_q[c], clk_i, rst_ni)
   end
+  for (genvar i = 0; i < TrkPerBank; i++) begin : g_held_assert
+    `HWD_ASSERT(a_sched_held_line, trk_held_q[i] |->
+                cb_busy_q[trk_line_q[i]] && (cb_trk_q[trk_line_q[i]] == trk_idx_t'(i)),
+                clk_i, rst_ni)
+  end
   `HWD_ASSERT(a_sched_resend_reserved, |resend_valid_o |->
-              cb_busy_q[cb_req_ptr_q-1'b1] && !cb_loaded_q[cb_req_ptr_q-1'b1], clk_i, rst_ni)
+              cb_busy_q[resend_o.commit_idx] && !cb_loaded_q[resend_o.commit_idx], clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_resend_no_error, |resend_valid_o |->
+              !ctl_i[cb_trk_q[resend_o.commit_idx]].go_err, clk_i, rst_ni)
 
   // completion offered only when its conditions hold
   `HWD_ASSERT(a_sched_op_complete_ok, op_valid_o && (op_o.kind == TrkOpComplete) |->
-              (!rec_i[op_o.idx].write && (ctl_i[op_o.idx].state == TrkIssued) &&
+              ((!rec_i[op_o.idx].write || ctl_i[op_o.idx].go_err) &&
+               (ctl_i[op_o.idx].state == TrkIssued) && !trk_held_q[op_o.idx] &&
                (ctl_i[op_o.idx].got_go || (rec_i[op_o.idx].opcode == D2hRdCurr)) &&
                trk_halves_done(ctl_i[op_o.idx].rcv, ctl_i[op_o.idx].wr, rec_i[op_o.idx].has_way,
                                rec_i[op_o.idx].opcode)) ||
               (rec_i[op_o.idx].write && (ctl_i[op_o.idx].state == TrkCommit) &&
-               ctl_i[op_o.idx].got_go && cb_loaded_vec[op_o.idx] &&
+               ctl_i[op_o.idx].got_go && !ctl_i[op_o.idx].go_err && trk_loaded[op_o.idx] &&
                cb_busy_q[op_o.commit_idx] && (cb_trk_q[op_o.commit_idx] == op_o.idx)),
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_op_urgent_parked, op_valid_o && op_o.urgent |-> ctl_i[op_o.idx].parked,
               clk_i, rst_ni)
   `HWD_ASSERT(a_sched_op_replay_ok, op_valid_o && (op_o.kind == TrkOpReplay) |->
               ctl_i[op_o.idx].state == TrkReplay, clk_i, rst_ni)
 
   `HWD_COVER(c_sched_op_urgent, op_valid_o && op_ready_i && op_o.urgent, clk_i, rst_ni)
-  `HWD_COVER(c_sched_commit_full, &cb_loaded_q, clk_i, rst_ni)
+  `HWD_COVER(c_sched_commit_full, &cb_busy_q, clk_i, rst_ni)
+  `HWD_COVER(c_sched_plain_full, !plain_room && |rs_parked, clk_i, rst_ni)
   `HWD_COVER(c_sched_issue_back_to_back, issue_fire_o && $past(issue_fire_o), clk_i, rst_ni)
 
 endmodule

@@ -23,7 +23,12 @@ module hwd_trk_slice
   input  trk_idx_t                                      query_idx_i,
   output trk_status_t                                   status_o,
   input  logic                                          park_valid_i,
-  input  trk_idx_t                                      park_idx_i,
+  input  trk_park_t                                     park_i,
+  input  line_addr_t                                    probe_addr_i,
+  output logic                                          probe_hit_o,
+  output trk_idx_t                                      probe_idx_o,
+  input  logic                                          dpark_valid_i,
+  input  trk_park_t                                     dpark_i,
   input  logic                                          retire_valid_i,
   input  trk_idx_t                                      retire_idx_i,
 
@@ -40,20 +45,21 @@ module hwd_trk_slice
   output logic         [NumDataLanes-1:0]               h2d_data_ready_o,
   input  h2d_data_t    [NumDataLanes-1:0]               h2d_data_i,
 
-  // data array fills and commit register
+  // data array fills and commit buffer
   output logic         [NumDataLanes-1:0]               fill_valid_o,
   input  logic         [NumDataLanes-1:0]               fill_ready_i,
   output fill_half_t   [NumDataLanes-1:0]               fill_o,
   input  logic         [NumDataLanes-1:0]               fill_done_valid_i,
   input  fill_done_t   [NumDataLanes-1:0]               fill_done_i,
   input  logic                                          commit_loaded_i,
+  input  commit_idx_t                                   commit_loaded_idx_i,
 
   // port read buffers and write line resend
   output logic         [NumDataLanes-1:0]               rb_fill_valid_o,
   output rb_fill_t     [NumDataLanes-1:0]               rb_fill_o,
   input  logic         [NumPorts-1:0][NumDataLanes-1:0] rb_fill_ready_i,
   output logic         [NumPorts-1:0]                   resend_valid_o,
-  output buf_idx_t                                      resend_idx_o,
+  output resend_req_t                                   resend_o,
   input  logic         [NumPorts-1:0]                   resend_ready_i,
 
   // victim buffer
@@ -159,7 +165,10 @@ module hwd_trk_slice
       end
 
       // owned write waits for its resend
+      // A write that ended with GO-I or an illegal GO state asks for no line
+      // and completes from TrkIssued like a read.
       if ((ctl_q[i].state == TrkIssued) && rec_q[i].write && ctl_q[i].got_go &&
+          !ctl_q[i].go_err &&
           trk_halves_done(ctl_q[i].rcv, ctl_q[i].wr, rec_q[i].has_way, rec_q[i].opcode)) begin
         ctl_d[i].state = TrkCommit;
       end
@@ -173,17 +182,26 @@ module hwd_trk_slice
       // replay outcome
       if (replay_valid_i && (replay_i.idx == me)) begin
         if (replay_i.outcome == ReplayOwned) begin
-          ctl_d[i].state    = TrkCommit;
-          ctl_d[i].got_go   = 1'b1;
-          ctl_d[i].go_state = MesiM;
-          ctl_d[i].go_err   = 1'b0;
+          ctl_d[i].state        = TrkCommit;
+          ctl_d[i].got_go       = 1'b1;
+          ctl_d[i].go_state     = MesiM;
+          ctl_d[i].go_err       = 1'b0;
+          ctl_d[i].owned_replay = 1'b1;
         end else begin
           ctl_d[i].state = TrkReady;
         end
       end
 
-      if (park_valid_i && (park_idx_i == me)) begin
-        ctl_d[i].parked = 1'b1;
+      // snoop parked at T2 or at presentation
+      if (park_valid_i && (park_i.idx == me)) begin
+        ctl_d[i].parked   = 1'b1;
+        ctl_d[i].snp_slot = park_i.slot;
+        ctl_d[i].snp_op   = park_i.opcode;
+      end
+      if (dpark_valid_i && (dpark_i.idx == me)) begin
+        ctl_d[i].parked   = 1'b1;
+        ctl_d[i].snp_slot = dpark_i.slot;
+        ctl_d[i].snp_op   = dpark_i.opcode;
       end
 
       // victim entry released
@@ -316,22 +334,47 @@ module hwd_trk_slice
     .op_valid_o      (op_valid_o),
     .op_ready_i      (op_ready_i),
     .op_o            (op_o),
-    .resend_valid_o  (resend_valid_o),
-    .resend_idx_o    (resend_idx_o),
-    .resend_ready_i  (resend_ready_i),
-    .commit_loaded_i (commit_loaded_i),
-    .retire_valid_i  (retire_valid_i),
-    .retire_idx_i    (retire_idx_i)
+    .resend_valid_o      (resend_valid_o),
+    .resend_o            (resend_o),
+    .resend_ready_i      (resend_ready_i),
+    .commit_loaded_i     (commit_loaded_i),
+    .commit_loaded_idx_i (commit_loaded_idx_i),
+    .retire_valid_i      (retire_valid_i),
+    .retire_idx_i        (retire_idx_i)
   );
 
   // ===========================================================================
-  // Head lookup
+  // Head lookup and presentation probe
   // ===========================================================================
 
   assign status_o.live       = (ctl_q[query_idx_i].state != TrkFree);
   assign status_o.owned      = ctl_q[query_idx_i].got_go;
   assign status_o.succ_valid = ctl_q[query_idx_i].succ_valid;
   assign status_o.succ       = ctl_q[query_idx_i].succ;
+  assign status_o.parked     = ctl_q[query_idx_i].parked;
+  assign status_o.snp_slot   = ctl_q[query_idx_i].snp_slot;
+  assign status_o.snp_op     = ctl_q[query_idx_i].snp_op;
+
+  // Only registered state qualifies a tracker, so the path is the address
+  // compare and the pick. A tracker whose op is between A and T2 is left to
+  // the pipeline, which decides the snoop at T2 after the op.
+  logic [TrkPerBank-1:0] probe_owner;
+  logic [TrkPerBank-1:0] probe_vec;
+
+  for (genvar i = 0; i < TrkPerBank; i++) begin : g_probe
+    assign probe_owner[i] = live_vec[i] && ctl_q[i].got_go && !ctl_q[i].parked &&
+                            (ctl_q[i].state != TrkComplete) &&
+                            trk_installs(rec_q[i].has_way, rec_q[i].opcode);
+    assign probe_vec[i]   = probe_owner[i] && (rec_q[i].addr == probe_addr_i);
+  end
+
+  hwd_trk_ffs #(
+    .Width (TrkPerBank)
+  ) u_probe (
+    .req_i   (probe_vec),
+    .valid_o (probe_hit_o),
+    .idx_o   (probe_idx_o)
+  );
 
   // ===========================================================================
   // Flush range and occupancy
@@ -412,8 +455,8 @@ module hwd_trk_slice
   `HWD_ASSERT_ONEHOT0(a_trk_t2_one_event,
                       {alloc_valid_i, retire_valid_i, replay_valid_i, park_valid_i}, clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_trk_t2_known,
-                    {alloc_valid_i, retire_valid_i, replay_valid_i, park_valid_i, op_ready_i},
-                    clk_i, rst_ni)
+                    {alloc_valid_i, retire_valid_i, replay_valid_i, park_valid_i, dpark_valid_i,
+                     op_ready_i}, clk_i, rst_ni)
 
   // allocation
   `HWD_ASSERT(a_trk_alloc_free, alloc_valid_i |-> free_valid_o && (alloc_i.idx == free_idx_o) &&
@@ -443,8 +486,13 @@ module hwd_trk_slice
               clk_i, rst_ni)
   `HWD_ASSERT(a_trk_replay_owned_write, replay_valid_i && (replay_i.outcome == ReplayOwned) |->
               rec_q[replay_i.idx].write, clk_i, rst_ni)
-  `HWD_ASSERT(a_trk_park_owned, park_valid_i |-> (ctl_q[park_idx_i].state != TrkFree) &&
-              ctl_q[park_idx_i].got_go, clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_park_owned, park_valid_i |-> (ctl_q[park_i.idx].state != TrkFree) &&
+              ctl_q[park_i.idx].got_go && !ctl_q[park_i.idx].parked, clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_dpark_owned, dpark_valid_i |-> live_vec[dpark_i.idx] &&
+              ctl_q[dpark_i.idx].got_go && !ctl_q[dpark_i.idx].parked, clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_park_one, park_valid_i && dpark_valid_i |-> park_i.idx != dpark_i.idx,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_probe_one, $onehot0(probe_vec), clk_i, rst_ni)
 
   // GO and halves counted once
   for (genvar l = 0; l < NumDataLanes; l++) begin : g_half_assert
@@ -473,11 +521,15 @@ module hwd_trk_slice
   // occupancy
   `HWD_ASSERT(a_trk_live_count, 32'(live_count_q) == $countones(live_vec), clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_trk_out_known, {free_valid_o, op_valid_o, d2h_req_valid_o, resend_valid_o,
-                    fill_valid_o, rb_fill_valid_o, inrange_live_o, live_count_o}, clk_i, rst_ni)
+                    fill_valid_o, rb_fill_valid_o, inrange_live_o, live_count_o, probe_hit_o},
+                    clk_i, rst_ni)
 
   `HWD_COVER(c_trk_chain_wake, retire_valid_i && retire_succ_valid, clk_i, rst_ni)
   `HWD_COVER(c_trk_vb_same_cycle, alloc_valid_i && alloc_i.vb_wait && alloc_released,
              clk_i, rst_ni)
   `HWD_COVER(c_trk_full, live_count_q == (TrkIdxW + 1)'(TrkPerBank), clk_i, rst_ni)
+  `HWD_COVER(c_trk_dpark, dpark_valid_i, clk_i, rst_ni)
+  `HWD_COVER(c_trk_dpark_granted, dpark_valid_i && op_fire && (op_o.idx == dpark_i.idx),
+             clk_i, rst_ni)
 
 endmodule
