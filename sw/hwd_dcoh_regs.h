@@ -26,13 +26,14 @@
 #define HWD_REG_ERR_COUNT       0x04Cu
 #define HWD_REG_IRQ_ENABLE      0x050u
 #define HWD_REG_IRQ_STATUS      0x054u
+#define HWD_REG_PORT_CTRL       0x060u
 
 /* ============================================================================
  * Constant registers
  * ============================================================================ */
 
 #define HWD_ID_VALUE            0x4844434Fu
-#define HWD_VERSION_VALUE       0x00010000u
+#define HWD_VERSION_VALUE       0x00010100u
 
 /* ============================================================================
  * STATUS
@@ -114,5 +115,13 @@
 #define HWD_IRQ_ERR_MASK             0x00000001u
 #define HWD_IRQ_FLUSH_SHIFT          1u
 #define HWD_IRQ_FLUSH_MASK           0x00000002u
+
+/* ============================================================================
+ * Port control
+ * ============================================================================ */
+
+#define HWD_PORT_CTRL_OWN_READ_SHIFT 0u
+#define HWD_PORT_CTRL_OWN_READ_MASK  0x0000000Fu
+#define HWD_PORT_CTRL_OWN_READ(port) (1u << (port))
 
 #endif /* HWD_DCOH_REGS_H */

@@ -113,6 +113,7 @@ module hwd_axi_bank_q
 
   assign out_line.write   = out_q.write;
   assign out_line.alloc   = out_q.alloc;
+  assign out_line.own     = out_q.own;
   assign out_line.buf_idx = out_q.buf_idx;
   assign out_line.addr    = out_q.addr;
 
@@ -294,6 +295,7 @@ module hwd_axi_bank_q
     if (load) begin
       out_q.write   <= cand.write;
       out_q.alloc   <= cand.alloc;
+      out_q.own     <= cand.own;
       out_q.full    <= 1'b0;
       out_q.buf_idx <= cand.buf_idx;
       out_q.addr    <= cand.addr;

@@ -31,9 +31,16 @@ package hwd_axi_pkg;
   typedef struct packed {
     logic       write;
     logic       alloc;
+    logic       own;
     buf_idx_t   buf_idx;
     line_addr_t addr;
   } line_req_t;
+
+  // accepted AR with the ownership mode of its port at acceptance
+  typedef struct packed {
+    logic    own;
+    axi_ax_t ax;
+  } ar_entry_t;
 
   // beat layout of one read line
   typedef struct packed {

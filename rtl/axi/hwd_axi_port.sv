@@ -10,6 +10,7 @@ module hwd_axi_port
   input  logic                                             clk_i,
   input  logic                                             rst_ni,
   input  logic                                             init_done_i,
+  input  logic                                             own_read_i,
 
   // AXI4 slave
   input  logic                                             ar_valid_i,
@@ -50,7 +51,7 @@ module hwd_axi_port
 
   // write line resend
   input  logic         [NumBanks-1:0]                      resend_valid_i,
-  input  buf_idx_t     [NumBanks-1:0]                      resend_idx_i,
+  input  resend_req_t  [NumBanks-1:0]                      resend_i,
   output logic         [NumBanks-1:0]                      resend_ready_o,
   output logic         [NumBanks-1:0]                      resend_line_valid_o,
   output resend_line_t [NumBanks-1:0]                      resend_line_o
@@ -91,6 +92,7 @@ module hwd_axi_port
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .init_done_i     (init_q),
+    .own_read_i      (own_read_i),
     .ar_valid_i      (ar_valid_i),
     .ar_ready_o      (ar_ready_o),
     .ar_i            (ar_i),
@@ -200,18 +202,29 @@ module hwd_axi_port
   // Write buffer read port
   // ===========================================================================
 
-  // Resends go first, because a commit register waits on them.
-  logic  resend_any;
-  bank_t resend_bank;
-  logic  load_any;
-  bank_t load_bank;
+  // Resends go ahead of the port's own issue, because a commit line waits on
+  // each of them. Urgent ones, which a parked snoop waits on, go first of all.
+  logic [NumBanks-1:0] resend_urgent;
+  logic [NumBanks-1:0] resend_req;
+  logic                resend_any;
+  bank_t               resend_bank;
+  logic                load_any;
+  bank_t               load_bank;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      resend_urgent[b] = resend_valid_i[b] && resend_i[b].urgent;
+    end
+  end
+
+  assign resend_req = (resend_urgent != '0) ? resend_urgent : resend_valid_i;
 
   hwd_rr_arb #(
     .NumReq (NumBanks)
   ) u_resend_arb (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .req_i   (resend_valid_i),
+    .req_i   (resend_req),
     .take_i  (resend_any),
     .valid_o (resend_any),
     .gnt_o   (),
@@ -241,23 +254,26 @@ module hwd_axi_port
   end
 
   assign wb_read     = resend_any || load_any;
-  assign wb_read_idx = resend_any ? resend_idx_i[resend_bank] : load_idx[load_bank];
+  assign wb_read_idx = resend_any ? resend_i[resend_bank].buf_idx : load_idx[load_bank];
 
   // ===========================================================================
   // Resend lines
   // ===========================================================================
 
-  logic  resend_pending_q;
-  bank_t resend_bank_q;
+  logic        resend_pending_q;
+  bank_t       resend_bank_q;
+  commit_idx_t resend_commit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resend_pending_q    <= 1'b0;
       resend_bank_q       <= '0;
+      resend_commit_q     <= '0;
       resend_line_valid_o <= '0;
     end else begin
       resend_pending_q    <= resend_any;
       resend_bank_q       <= resend_bank;
+      resend_commit_q     <= resend_i[resend_bank].commit_idx;
       resend_line_valid_o <= '0;
       if (resend_pending_q) begin
         resend_line_valid_o[resend_bank_q] <= 1'b1;
@@ -268,8 +284,9 @@ module hwd_axi_port
   // payload only
   always_ff @(posedge clk_i) begin
     if (resend_pending_q) begin
-      resend_line_o[resend_bank_q].be   <= wb_be;
-      resend_line_o[resend_bank_q].data <= wb_data;
+      resend_line_o[resend_bank_q].commit_idx <= resend_commit_q;
+      resend_line_o[resend_bank_q].be         <= wb_be;
+      resend_line_o[resend_bank_q].data       <= wb_data;
     end
   end
 
@@ -283,8 +300,10 @@ module hwd_axi_port
   `HWD_ASSERT(a_no_aw_before_init, !init_q |-> !aw_ready_o && !w_ready_o, clk_i, rst_ni)
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_check
-    `HWD_ASSERT_STABLE(a_resend_held, resend_valid_i[b], resend_ready_o[b], resend_idx_i[b], clk_i,
+    `HWD_ASSERT_STABLE(a_resend_held, resend_valid_i[b], resend_ready_o[b], resend_i[b], clk_i,
                        rst_ni)
+    `HWD_ASSERT(a_urgent_first,
+                resend_ready_o[b] && !resend_i[b].urgent |-> (resend_urgent == '0), clk_i, rst_ni)
   end
 
 endmodule

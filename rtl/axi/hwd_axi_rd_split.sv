@@ -9,6 +9,7 @@ module hwd_axi_rd_split
   input  logic                clk_i,
   input  logic                rst_ni,
   input  logic                init_done_i,
+  input  logic                own_read_i,
 
   input  logic                ar_valid_i,
   output logic                ar_ready_o,
@@ -38,30 +39,39 @@ module hwd_axi_rd_split
   // AR queue
   // ===========================================================================
 
-  logic    ar_push_ready;
-  logic    head_valid;
-  logic    head_pop;
+  logic      ar_push_ready;
+  logic      head_valid;
+  logic      head_pop;
+  ar_entry_t ar_entry;
+  ar_entry_t head_entry;
   // lock, prot and the buffering hint do not change how a read is served
   // verilator lint_off UNUSEDSIGNAL
-  axi_ax_t head;
+  axi_ax_t   head;
   // verilator lint_on UNUSEDSIGNAL
+  logic      alloc;
 
-  assign ar_ready_o = ar_push_ready && init_done_i;
+  assign ar_ready_o   = ar_push_ready && init_done_i;
+  assign ar_entry.own = own_read_i;
+  assign ar_entry.ax  = ar_i;
 
   hwd_fifo #(
     .Depth (ArDepth),
-    .T     (axi_ax_t)
+    .T     (ar_entry_t)
   ) u_ar_fifo (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .push_valid_i (ar_valid_i && ar_ready_o),
     .push_ready_o (ar_push_ready),
-    .push_i       (ar_i),
+    .push_i       (ar_entry),
     .pop_valid_o  (head_valid),
     .pop_ready_i  (head_pop),
-    .pop_o        (head),
+    .pop_o        (head_entry),
     .count_o      ()
   );
+
+  // ownership applies only to allocating reads
+  assign head  = head_entry.ax;
+  assign alloc = head.cache[1] && (head.cache[3:2] != 2'b00);
 
   // ===========================================================================
   // Line walk
@@ -96,7 +106,8 @@ module hwd_axi_rd_split
   assign line_valid_o   = head_valid && rb_free_valid_i;
   assign line_bank_o    = addr_bank(addr[AddrW-1:LineOffW]);
   assign line_o.write   = 1'b0;
-  assign line_o.alloc   = head.cache[1] && (head.cache[3:2] != 2'b00);
+  assign line_o.alloc   = alloc;
+  assign line_o.own     = alloc && head_entry.own;
   assign line_o.buf_idx = rb_free_idx_i;
   assign line_o.addr    = addr[AddrW-1:LineOffW];
 
@@ -126,6 +137,7 @@ module hwd_axi_rd_split
   `HWD_ASSERT(a_ar_size_legal, ar_valid_i && ar_ready_o |-> ar_i.size <= 3'd5, clk_i, rst_ni)
   `HWD_ASSERT(a_ar_burst_legal, ar_valid_i && ar_ready_o |-> ar_i.burst != 2'b11, clk_i, rst_ni)
   `HWD_ASSERT_STABLE(a_ar_stable, ar_valid_i, ar_ready_o, ar_i, clk_i, rst_ni)
+  `HWD_ASSERT(a_own_alloc, line_valid_o && line_o.own |-> line_o.alloc, clk_i, rst_ni)
   `HWD_ASSERT(a_split_beats, line_valid_o |-> (beats != '0) && (beats <= left), clk_i, rst_ni)
 
 endmodule

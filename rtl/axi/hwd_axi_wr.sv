@@ -210,6 +210,7 @@ module hwd_axi_wr
   assign line_bank_o    = addr_bank(line_addr);
   assign line_o.write   = 1'b1;
   assign line_o.alloc   = 1'b1;
+  assign line_o.own     = 1'b0;
   assign line_o.buf_idx = idx;
   assign line_o.addr    = line_addr;
 

@@ -41,6 +41,7 @@ module hwd_chan_ctrl
   output logic                                          apb_pready_o,
   output logic                                          apb_pslverr_o,
   output logic                                          irq_o,
+  output logic         [NumPorts-1:0]                   own_read_o,
 
   // D2H Request sources
   input  logic         [NumBanks-1:0]                   trk_req_valid_i,
@@ -298,6 +299,7 @@ module hwd_chan_ctrl
     .apb_pready_o       (apb_pready_o),
     .apb_pslverr_o      (apb_pslverr_o),
     .irq_o              (irq_o),
+    .own_read_o         (own_read_o),
     .init_done_i        (init_done_i),
     .trk_live_i         (trk_live_i),
     .snp_live_i         (snp_live_i),

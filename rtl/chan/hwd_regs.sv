@@ -19,6 +19,9 @@ module hwd_regs
   output logic                                   apb_pslverr_o,
   output logic                                   irq_o,
 
+  // port control
+  output logic       [NumPorts-1:0]              own_read_o,
+
   // status
   input  logic                                   init_done_i,
   input  logic       [NumBanks-1:0][TrkIdxW:0]   trk_live_i,
@@ -81,8 +84,8 @@ module hwd_regs
     unique case (reg_addr)
       RegId, RegVersion, RegStatus, RegOccTrk, RegOccSnpVb, RegFlushBaseLo, RegFlushBaseHi,
       RegFlushLimLo, RegFlushLimHi, RegFlushCtrl, RegFlushStatus, RegErrStatus, RegErrFirst,
-      RegErrFirstId, RegErrCount, RegIrqEnable, RegIrqStatus: mapped = 1'b1;
-      default:                                                mapped = 1'b0;
+      RegErrFirstId, RegErrCount, RegIrqEnable, RegIrqStatus, RegPortCtrl: mapped = 1'b1;
+      default:                                                             mapped = 1'b0;
     endcase
   end
 
@@ -99,6 +102,7 @@ module hwd_regs
   logic write_err_count;
   logic write_irq_enable;
   logic write_irq_status;
+  logic write_port_ctrl;
 
   assign write_base_lo      = write && (reg_addr == RegFlushBaseLo);
   assign write_base_hi      = write && (reg_addr == RegFlushBaseHi);
@@ -110,6 +114,7 @@ module hwd_regs
   assign write_err_count    = write && (reg_addr == RegErrCount);
   assign write_irq_enable   = write && (reg_addr == RegIrqEnable);
   assign write_irq_status   = write && (reg_addr == RegIrqStatus);
+  assign write_port_ctrl    = write && (reg_addr == RegPortCtrl);
 
   // ===========================================================================
   // Flush range and control
@@ -197,6 +202,22 @@ module hwd_regs
   assign irq_o = irq_q;
 
   // ===========================================================================
+  // Port control
+  // ===========================================================================
+
+  logic [NumPorts-1:0] own_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_read_q <= '0;
+    end else if (write_port_ctrl) begin
+      own_read_q <= apb_pwdata_i[NumPorts-1:0];
+    end
+  end
+
+  assign own_read_o = own_read_q;
+
+  // ===========================================================================
   // Read data, sampled in the setup phase
   // ===========================================================================
 
@@ -247,6 +268,7 @@ module hwd_regs
       RegErrCount:    rdata = err_count_i;
       RegIrqEnable:   rdata[NumIrq-1:0] = irq_enable_q;
       RegIrqStatus:   rdata[NumIrq-1:0] = irq_status_q;
+      RegPortCtrl:    rdata[NumPorts-1:0] = own_read_q;
       default:        rdata = '0;
     endcase
   end

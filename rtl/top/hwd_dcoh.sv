@@ -59,6 +59,8 @@ module hwd_dcoh
   output logic                                irq_o
 );
 
+  `include "hwd_assert.svh"
+
   // ===========================================================================
   // Reset
   // ===========================================================================
@@ -591,5 +593,170 @@ module hwd_dcoh
     .vb_live_i            (vb_live),
     .err_i                (err_all)
   );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // The credit and consumption counters below exist only for the assertions.
+`ifndef SYNTHESIS
+
+  // ---------------------------------------------------------------------------
+  // D2H link credits
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned NumD2h      = 3;
+  localparam int unsigned LinkCreditW = CreditW + 1;
+  localparam int unsigned MaxHeld     = (1 << CreditW) - 1;
+
+  logic [NumD2h-1:0]                  d2h_valid;
+  logic [NumD2h-1:0]                  d2h_credit;
+  logic [NumD2h-1:0][LinkCreditW-1:0] d2h_held_q;
+
+  assign d2h_valid  = {d2h_data_valid_o, d2h_rsp_valid_o, d2h_req_valid_o};
+  assign d2h_credit = {d2h_data_credit_i, d2h_rsp_credit_i, d2h_req_credit_i};
+
+  // credits the host has given and the block has not used, before this cycle
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      d2h_held_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumD2h; c++) begin
+        d2h_held_q[c] <= d2h_held_q[c] + LinkCreditW'(d2h_credit[c]) -
+                         LinkCreditW'(d2h_valid[c]);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumD2h; c++) begin : g_d2h_check
+    `HWD_ASSERT(a_d2h_sent_with_credit, d2h_valid[c] |-> d2h_held_q[c] != '0, clk_i, rst_n)
+    `HWD_ASSERT(a_tb_violation_d2h_credit_limit, d2h_held_q[c] <= LinkCreditW'(MaxHeld), clk_i,
+                rst_n)
+  end
+
+  `HWD_ASSERT_KNOWN(a_d2h_valid_known, d2h_valid, clk_i, rst_n)
+  `HWD_ASSERT(a_d2h_req_known, d2h_req_valid_o |-> !$isunknown(d2h_req_o), clk_i, rst_n)
+  `HWD_ASSERT(a_d2h_rsp_known, d2h_rsp_valid_o |-> !$isunknown(d2h_rsp_o), clk_i, rst_n)
+  `HWD_ASSERT(a_d2h_data_known, d2h_data_valid_o |-> !$isunknown(d2h_data_o), clk_i, rst_n)
+
+  // ---------------------------------------------------------------------------
+  // H2D credit return
+  // ---------------------------------------------------------------------------
+
+  // A Request entry is consumed when its snoop slot frees, Response and Data
+  // entries when they leave their FIFO.
+  localparam int unsigned NumH2d    = 2 + NumDataLanes;
+  localparam int unsigned UnsentW   = $clog2(H2dReqDepth + 2) + 1;
+
+  logic [NumH2d-1:0]              h2d_credit;
+  logic [NumH2d-1:0]              h2d_consumed;
+  logic [NumH2d-1:0][UnsentW-1:0] h2d_depth;
+  logic [NumH2d-1:0][UnsentW-1:0] h2d_unsent_q;
+
+  assign h2d_credit      = {h2d_data_credit_o, h2d_rsp_credit_o, h2d_req_credit_o};
+  assign h2d_consumed[0] = snp_slot_free;
+  assign h2d_consumed[1] = u_chan.u_h2d_rsp.pop;
+  assign h2d_depth[0]    = UnsentW'(H2dReqDepth);
+  assign h2d_depth[1]    = UnsentW'(H2dRspDepth);
+
+  for (genvar l = 0; l < NumDataLanes; l++) begin : g_h2d_lane
+    assign h2d_consumed[2+l] = u_chan.g_lane[l].u_h2d_data.pop;
+    assign h2d_depth[2+l]    = UnsentW'(H2dLaneDepth);
+  end
+
+  // FIFO depth plus entries consumed minus credits returned, before this cycle
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      h2d_unsent_q <= h2d_depth;
+    end else begin
+      for (int unsigned c = 0; c < NumH2d; c++) begin
+        h2d_unsent_q[c] <= h2d_unsent_q[c] + UnsentW'(h2d_consumed[c]) -
+                           UnsentW'(h2d_credit[c]);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumH2d; c++) begin : g_h2d_check
+    `HWD_ASSERT(a_h2d_credit_has_room, h2d_credit[c] |-> h2d_unsent_q[c] != '0, clk_i, rst_n)
+    `HWD_ASSERT(a_h2d_unsent_bound, h2d_unsent_q[c] <= h2d_depth[c], clk_i, rst_n)
+  end
+
+`endif
+
+  // ---------------------------------------------------------------------------
+  // AXI ports
+  // ---------------------------------------------------------------------------
+
+  // R LAST against the burst length is checked by the testbench.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_axi_check
+    `HWD_ASSERT_STABLE(a_r_held, axi_r_valid_o[p], axi_r_ready_i[p], axi_r_o[p], clk_i, rst_n)
+    `HWD_ASSERT_STABLE(a_b_held, axi_b_valid_o[p], axi_b_ready_i[p], axi_b_o[p], clk_i, rst_n)
+    `HWD_ASSERT_STABLE(a_tb_violation_ar_held, axi_ar_valid_i[p], axi_ar_ready_o[p], axi_ar_i[p],
+                       clk_i, rst_n)
+    `HWD_ASSERT_STABLE(a_tb_violation_aw_held, axi_aw_valid_i[p], axi_aw_ready_o[p], axi_aw_i[p],
+                       clk_i, rst_n)
+    `HWD_ASSERT_STABLE(a_tb_violation_w_held, axi_w_valid_i[p], axi_w_ready_o[p], axi_w_i[p],
+                       clk_i, rst_n)
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB
+  // ---------------------------------------------------------------------------
+
+  logic apb_access;
+
+  assign apb_access = apb_psel_i && apb_penable_i;
+
+  `HWD_ASSERT(a_tb_violation_apb_enable_selected, apb_penable_i |-> apb_psel_i, clk_i, rst_n)
+  `HWD_ASSERT(a_tb_violation_apb_setup_first,
+              apb_access |-> $past(apb_psel_i) && (!$past(apb_penable_i) || !$past(apb_pready_o)),
+              clk_i, rst_n)
+  `HWD_ASSERT(a_tb_violation_apb_access_next, apb_psel_i && !apb_penable_i |=> apb_access, clk_i,
+              rst_n)
+  `HWD_ASSERT(a_tb_violation_apb_held,
+              apb_access |-> $stable(apb_paddr_i) && $stable(apb_pwrite_i) &&
+                             (!apb_pwrite_i || $stable(apb_pwdata_i)),
+              clk_i, rst_n)
+  `HWD_ASSERT(a_tb_violation_apb_access_ends, apb_access && apb_pready_o |=> !apb_penable_i,
+              clk_i, rst_n)
+  `HWD_ASSERT(a_apb_ready, apb_access |-> apb_pready_o, clk_i, rst_n)
+  `HWD_ASSERT_KNOWN(a_tb_violation_apb_select_known, {apb_psel_i, apb_penable_i}, clk_i, rst_n)
+
+  // ---------------------------------------------------------------------------
+  // Internal channels, held until ready
+  // ---------------------------------------------------------------------------
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank_check
+    for (genvar p = 0; p < NumPorts; p++) begin : g_port
+      `HWD_ASSERT_STABLE(a_port_req_held, breq_valid[b][p], breq_ready[b][p], breq[b][p], clk_i,
+                         rst_n)
+      `HWD_ASSERT_STABLE(a_resend_held, bresend_valid[b][p], bresend_ready[b][p], bresend[b],
+                         clk_i, rst_n)
+    end
+
+    for (genvar l = 0; l < NumDataLanes; l++) begin : g_lane
+      `HWD_ASSERT_STABLE(a_h2d_data_held, trk_data_valid[b][l], trk_data_ready[b][l], trk_data[l],
+                         clk_i, rst_n)
+      `HWD_ASSERT_STABLE(a_fill_held, fill_valid[b][l], fill_ready[b][l], fill[b][l], clk_i,
+                         rst_n)
+      `HWD_ASSERT_STABLE(a_rb_fill_held, rb_fill_valid[b][l],
+                         brb_fill_ready[b][rb_fill[b][l].port][l], rb_fill[b][l], clk_i, rst_n)
+    end
+
+    `HWD_ASSERT_STABLE(a_snoop_op_held, snp_valid[b], snp_ready[b] || snp_park[b], snp_op[b],
+                       clk_i, rst_n)
+    `HWD_ASSERT_STABLE(a_trk_op_held, trk_op_valid[b], trk_op_ready[b], trk_op[b], clk_i, rst_n)
+    `HWD_ASSERT_STABLE(a_trk_req_held, trk_req_valid[b], trk_req_ready[b], trk_req[b], clk_i,
+                       rst_n)
+    `HWD_ASSERT_STABLE(a_trk_rsp_held, trk_rsp_valid[b], trk_rsp_ready[b], trk_rsp, clk_i, rst_n)
+    `HWD_ASSERT_STABLE(a_flush_held, flush_valid[b], flush_ready[b], flush_set[b], clk_i, rst_n)
+  end
+
+  `HWD_ASSERT_STABLE(a_vb_req_held, vb_req_valid, vb_req_ready, vb_req, clk_i, rst_n)
+  `HWD_ASSERT_STABLE(a_vb_rsp_held, vb_rsp_valid, vb_rsp_ready, vb_rsp, clk_i, rst_n)
+  `HWD_ASSERT_STABLE(a_vb_data_held, vb_data_valid, vb_data_ready, vb_data, clk_i, rst_n)
+  `HWD_ASSERT_STABLE(a_snoop_req_held, snp_req_valid, snp_req_ready, snp_req, clk_i, rst_n)
+  `HWD_ASSERT_STABLE(a_snoop_rsp_held, snp_rsp_valid, snp_rsp_ready, snp_rsp, clk_i, rst_n)
+  `HWD_ASSERT_STABLE(a_snoop_data_held, snp_data_valid, snp_data_ready, snp_data, clk_i, rst_n)
 
 endmodule
