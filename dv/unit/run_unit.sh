@@ -9,15 +9,25 @@ ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "$BUILD"
 BUILD=$(cd "$BUILD" && pwd)
 
+# HWD_JOBS caps the parallel builds and runs on a shared machine.
+JOBS=${HWD_JOBS:-$(nproc)}
+TEST_TIMEOUT=${HWD_TEST_TIMEOUT:-300}
+BUILD_TIMEOUT=${HWD_BUILD_TIMEOUT:-1800}
+
 # A test is named alone or as name:seed, and runs on seed 1 by default.
-TRK_TESTS="orders interleave full errors chain chain_rdcurr vb_wait park resend inrange rate reset random:1 random:2 random:3"
-SNP_TESTS="basic order slots sdb park8 victim dup backlog rate reset random:1 random:2 random:3"
+TRK_TESTS="orders interleave full errors chain chain_rdcurr vb_wait park resend resend16 own_read park_status inrange rate reset random:1 random:2 random:3"
+SNP_TESTS="basic order slots sdb sdb_slot park8 park_answer victim dup backlog rate reset random:1 random:2 random:3"
+
+UNITS="trk snp"
+declare -A DIR=([trk]=trk [snp]=snp)
+declare -A TOP=([trk]=hwd_trk_slice_tb [snp]=hwd_snoop_eng_tb)
+declare -A TESTS=([trk]="$TRK_TESTS" [snp]="$SNP_TESTS")
 
 KNOWN="$ROOT/dv/unit/known_issues.txt"
 
-pass=0
-fail=0
-blocking=0
+# ============================================================================
+# Build
+# ============================================================================
 
 # Unit sources: the shared package and common cells from the file list, then
 # every file of the unit's folder with its packages first.
@@ -30,49 +40,102 @@ sources() {
 }
 
 build() {
-  local unit=$1 dir=$2 top=$3
+  local unit=$1 jobs=$2
   local out="$BUILD/$unit"
+  rm -rf "$out"
   mkdir -p "$out"
-  sources "$dir" > "$out/files.f"
-  verilator --binary --timing --assert -O2 --build-jobs "$(nproc)" -Wno-fatal -Wno-lint -Wno-style \
-    -CFLAGS -O2 --top-module "$top" -Mdir "$out/obj" -o sim \
-    -f "$out/files.f" "$ROOT/dv/unit/$unit/$top.sv" > "$out/build.log" 2>&1
+  sources "${DIR[$unit]}" > "$out/files.f"
+  timeout "$BUILD_TIMEOUT" \
+    verilator --binary --timing --assert -O2 --build-jobs "$jobs" -Wno-fatal -Wno-lint -Wno-style \
+      -CFLAGS -O2 --top-module "${TOP[$unit]}" -Mdir "$out/obj" -o sim \
+      -f "$out/files.f" "$ROOT/dv/unit/$unit/${TOP[$unit]}.sv" > "$out/build.log" 2>&1
+  echo $? > "$out/build.rc"
 }
 
-run_unit() {
-  local unit=$1 dir=$2 top=$3 tests=$4
-  if ! build "$unit" "$dir" "$top"; then
-    for t in $tests; do
-      echo "FAIL $unit $t (build failed, see $BUILD/$unit/build.log)"
-      fail=$((fail + 1))
-      blocking=$((blocking + 1))
-    done
-    return
-  fi
-  for t in $tests; do
-    local name=${t%%:*}
-    local seed=1
-    [ "$name" != "$t" ] && seed=${t#*:}
-    local log="$BUILD/$unit/$name.$seed.log"
-    timeout 300 "$BUILD/$unit/obj/sim" +TEST="$name" +SEED="$seed" > "$log" 2>&1
+# both units at once, the jobs shared between them
+build_jobs=$(( JOBS / 2 ))
+[ "$build_jobs" -lt 1 ] && build_jobs=1
+for unit in $UNITS; do
+  build "$unit" "$build_jobs" &
+done
+wait
+
+# ============================================================================
+# Run
+# ============================================================================
+
+# One test: its log and a one-line verdict in a file of its own, so that the
+# parallel runs never share an output.
+run_test() {
+  local unit=$1 test=$2
+  local name=${test%%:*}
+  local seed=1
+  [ "$name" != "$test" ] && seed=${test#*:}
+  local log="$BUILD/$unit/$name.$seed.log"
+  local verdict="$BUILD/$unit/$name.$seed.verdict"
+  local why
+
+  if [ "$(cat "$BUILD/$unit/build.rc" 2>/dev/null)" != 0 ] || [ ! -x "$BUILD/$unit/obj/sim" ]; then
+    why="build failed, see $BUILD/$unit/build.log"
+  else
+    timeout "$TEST_TIMEOUT" "$BUILD/$unit/obj/sim" +TEST="$name" +SEED="$seed" > "$log" 2>&1
     local rc=$?
     if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -qiE "assertion|%Error|^FAIL" "$log"; then
-      echo "PASS $unit $t"
-      pass=$((pass + 1))
+      echo "PASS $unit $test" > "$verdict"
+      return
+    elif [ $rc -eq 124 ]; then
+      why="timed out after $TEST_TIMEOUT s, see $log"
     else
-      fail=$((fail + 1))
-      if grep -q "^$unit $name " "$KNOWN" 2>/dev/null; then
-        echo "FAIL $unit $t (known issue, rc $rc, see $log)"
-      else
-        echo "FAIL $unit $t (rc $rc, see $log)"
-        blocking=$((blocking + 1))
-      fi
+      why="rc $rc, see $log"
     fi
-  done
+  fi
+
+  if grep -q "^$unit $name " "$KNOWN" 2>/dev/null; then
+    echo "FAIL $unit $test (known issue, $why)" > "$verdict"
+  else
+    echo "FAIL $unit $test ($why)" > "$verdict"
+  fi
 }
 
-run_unit trk trk hwd_trk_slice_tb "$TRK_TESTS"
-run_unit snp snp hwd_snoop_eng_tb "$SNP_TESTS"
+running=0
+for unit in $UNITS; do
+  for t in ${TESTS[$unit]}; do
+    if [ "$running" -ge "$JOBS" ]; then
+      wait -n
+      running=$((running - 1))
+    fi
+    run_test "$unit" "$t" &
+    running=$((running + 1))
+  done
+done
+wait
+
+# ============================================================================
+# Summary
+# ============================================================================
+
+pass=0
+fail=0
+blocking=0
+for unit in $UNITS; do
+  for t in ${TESTS[$unit]}; do
+    name=${t%%:*}
+    seed=1
+    [ "$name" != "$t" ] && seed=${t#*:}
+    verdict="$BUILD/$unit/$name.$seed.verdict"
+    if [ ! -s "$verdict" ]; then
+      line="FAIL $unit $t (no verdict written)"
+    else
+      line=$(cat "$verdict")
+    fi
+    echo "$line"
+    case "$line" in
+      PASS*) pass=$((pass + 1)) ;;
+      *"(known issue,"*) fail=$((fail + 1)) ;;
+      *) fail=$((fail + 1)); blocking=$((blocking + 1)) ;;
+    esac
+  done
+done
 
 echo "$pass passed, $fail failed"
 [ $blocking -eq 0 ]

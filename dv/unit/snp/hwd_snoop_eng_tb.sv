@@ -13,6 +13,8 @@ module hwd_snoop_eng_tb;
   localparam int unsigned IdleLimit = 3000;
   localparam int unsigned T2Distance = 2;
   localparam int unsigned D2Distance = 2;
+  localparam int unsigned RspDelayMax = 4;
+  localparam int unsigned DataDelayMax = 3;
 
   typedef enum int {
     OutNone,
@@ -92,11 +94,11 @@ module hwd_snoop_eng_tb;
     h2d_req_t    msg;
     int          bank;
     longint      accepted;
-    longint      release_at;
     bit          presented;
     bit          in_pipe;
     bit          parked;
-    bit          released;
+    longint      result_at;
+    longint      rsp_at;
     int          trk;
     bit          has_result;
     d2h_rsp_op_e rsp_op;
@@ -108,15 +110,14 @@ module hwd_snoop_eng_tb;
     bit          rsp_sent;
     bit          data_sent;
     bit          done;
-    int          sdb;
     int          slot;
   } snoop_t;
 
   snoop_t      snoops           [           $];
   int          by_uqid          [int];
 
-  // plan for each snoop, keyed by UQID; a parked snoop answers with its
-  // second plan when it is presented again
+  // plan for each snoop, keyed by UQID. A parked snoop is answered with its
+  // second plan by the completion of its tracker.
   outcome_e    plan_first       [int];
   outcome_e    plan_again       [int];
   int          plan_trk         [int];
@@ -142,11 +143,11 @@ module hwd_snoop_eng_tb;
   int          retire_noise_pct;
 
   h2d_req_t    send_queue       [           $];
-  int          sdb_owner        [SnpDataLines];
   int          live;
   int          freed;
   int          completed;
   int          err_dup_expected [           $];
+  int          data_ok;
   int          worst_latency;
 
   typedef struct {
@@ -169,18 +170,18 @@ module hwd_snoop_eng_tb;
 
   typedef struct {
     longint due;
-    int     bank;
-    int     trk;
-  } retire_item_t;
+    int     snoop;
+  } answer_item_t;
 
-  retire_item_t                retire_queue    [       $];
+  answer_item_t                answer_queue    [       $];
 
   int                          bank_order      [NumBanks] [$];
   int                          result_snoop    [NumBanks];
-  longint                      shown_since     [NumBanks];
-  longint                      fire_shown_since[NumBanks];
-  bit                          hold_retire;
-  int                          released_wait   [NumBanks] [$];
+  bit                          hold_answer;
+  int                          answer_delay_max;
+  bit                          check_delay;
+  int                          answer_log      [       $];
+  int                          rsp_log         [       $];
 
   logic         [NumBanks-1:0] op_valid_q;
   snp_op_t      [NumBanks-1:0] op_q;
@@ -228,9 +229,15 @@ module hwd_snoop_eng_tb;
     endcase
   endfunction
 
-  function automatic int sdb_in_use();
+  function automatic int count_results();
     int n = 0;
-    for (int k = 0; k < SnpDataLines; k++) if (sdb_owner[k] >= 0) n++;
+    foreach (snoops[k]) if (snoops[k].has_result) n++;
+    return n;
+  endfunction
+
+  function automatic int count_parked();
+    int n = 0;
+    foreach (snoops[k]) if (snoops[k].parked && !snoops[k].has_result) n++;
     return n;
   endfunction
 
@@ -274,6 +281,22 @@ module hwd_snoop_eng_tb;
       end
     end
 
+    // completions that answer parked snoops, in bank cycles without a snoop
+    // result, with the tracker's retire pulse
+    if (!hold_answer) begin
+      for (int k = 0; k < answer_queue.size(); k++) begin
+        int s = answer_queue[k].snoop;
+        int b = snoops[s].bank;
+        if (answer_queue[k].due <= cycle && !result_valid[b]) begin
+          drive_answer(s);
+          retire_valid[b] = 1'b1;
+          retire_idx[b]   = trk_idx_t'(snoops[s].trk);
+          answer_queue.delete(k);
+          k--;
+        end
+      end
+    end
+
     // D2 lines for the snoop data buffer
     for (int k = 0; k < d2_queue.size(); k++) begin
       if (d2_queue[k].due <= cycle && !line_valid[d2_queue[k].bank]) begin
@@ -288,25 +311,21 @@ module hwd_snoop_eng_tb;
       end
     end
 
-    // lines for other consumers, which the engine must ignore
+    // Lines for other consumers must be ignored. They often name the buffer
+    // line of a live slot.
     for (int b = 0; b < NumBanks; b++) begin
       if (!line_valid[b] && chance(20)) begin
         line_valid[b]   = 1'b1;
         line[b].dst     = chance(50) ? DstPort : DstVictim;
         line[b].sdb_idx = sdb_idx_t'($urandom_range(SnpDataLines - 1));
         line[b].data    = rand_line();
+        foreach (snoops[k])
+          if (!snoops[k].done && snoops[k].slot >= 0 && chance(30))
+            line[b].sdb_idx = sdb_idx_t'(snoops[k].slot);
       end
     end
 
-    // tracker retirements
-    for (int k = 0; k < retire_queue.size(); k++) begin
-      if (retire_queue[k].due <= cycle && !retire_valid[retire_queue[k].bank]) begin
-        retire_valid[retire_queue[k].bank] = 1'b1;
-        retire_idx[retire_queue[k].bank]   = trk_idx_t'(retire_queue[k].trk);
-        retire_queue.delete(k);
-        k--;
-      end
-    end
+    // retire pulses that answer nothing
     for (int b = 0; b < NumBanks; b++) begin
       if (!retire_valid[b] && chance(retire_noise_pct)) begin
         int t = 32 + $urandom_range(31);
@@ -329,7 +348,7 @@ module hwd_snoop_eng_tb;
     int       s = t.snoop;
     int       b = t.bank;
     int       u = snoops[s].msg.uqid;
-    outcome_e o = (snoops[s].parked) ? plan_again[u] : plan_first[u];
+    outcome_e o = plan_first[u];
     result_snoop[b]       = s;
     result_valid[b]       = 1'b1;
     result[b].slot        = t.op.slot;
@@ -340,6 +359,22 @@ module hwd_snoop_eng_tb;
     result[b].vic_idx     = vic_idx_t'(plan_vic[u]);
     result[b].rsp         = pick_rsp(snoops[s].msg.opcode, result[b].data, result[b].from_victim);
     if (o == OutPark) result[b].rsp = RspIHitI;
+  endtask
+
+  // The completion answers from the state it installed, never from a victim.
+  task automatic drive_answer(int s);
+    int       b = snoops[s].bank;
+    int       u = snoops[s].msg.uqid;
+    outcome_e o = plan_again[u];
+    result_snoop[b]       = s;
+    result_valid[b]       = 1'b1;
+    result[b].slot        = snp_slot_t'(snoops[s].slot);
+    result[b].park        = 1'b0;
+    result[b].trk         = trk_idx_t'(snoops[s].trk);
+    result[b].data        = (o == OutCache);
+    result[b].from_victim = 1'b0;
+    result[b].vic_idx     = vic_idx_t'($urandom_range(NumVictims - 1));
+    result[b].rsp         = pick_rsp(snoops[s].msg.opcode, result[b].data, 1'b0);
   endtask
 
   // ===========================================================================
@@ -353,8 +388,6 @@ module hwd_snoop_eng_tb;
   bit          [NumBanks-1:0] fire_result;
   snp_result_t                fire_result_v[NumBanks];
   int                         fire_result_s[NumBanks];
-  bit          [NumBanks-1:0] fire_retire;
-  trk_idx_t                   fire_retire_v[NumBanks];
   bit                         fire_rsp;
   d2h_rsp_t                   fire_rsp_v;
   bit                         fire_data;
@@ -367,7 +400,6 @@ module hwd_snoop_eng_tb;
     fire_req    = 0;
     fire_op     = '0;
     fire_result = '0;
-    fire_retire = '0;
     fire_rsp    = 0;
     fire_data   = 0;
     fire_free   = 0;
@@ -394,21 +426,19 @@ module hwd_snoop_eng_tb;
     if (data_valid_q && !data_ready_q && (!data_valid || data != data_q))
       fail("d2h_data dropped or changed before ready");
 
-    // first cycle of each presentation, for the order of released snoops
     for (int b = 0; b < NumBanks; b++)
-      if (op_valid[b] && !(op_valid_q[b] && !op_ready_q[b])) shown_since[b] = cycle;
+      if (op_valid[b] && op[b].sdb_idx != sdb_idx_t'(op[b].slot))
+        fail($sformatf("bank %0d presents slot %0d with snoop data line %0d", b, op[b].slot,
+                       op[b].sdb_idx));
 
     fire_req   = req_valid && req_ready;
     fire_req_v = req;
     for (int b = 0; b < NumBanks; b++) begin
       fire_op[b]          = op_valid[b] && op_ready[b];
       fire_op_v[b]        = op[b];
-      fire_shown_since[b] = shown_since[b];
       fire_result[b]      = result_valid[b];
       fire_result_v[b]    = result[b];
       fire_result_s[b]    = result_snoop[b];
-      fire_retire[b]      = retire_valid[b];
-      fire_retire_v[b]    = retire_idx[b];
     end
     fire_rsp    = rsp_valid && rsp_ready;
     fire_rsp_v  = rsp;
@@ -420,13 +450,6 @@ module hwd_snoop_eng_tb;
 
     if (fire_req && live >= NumSnpSlots && !slot_free)
       fail($sformatf("snoop accepted with all 32 slots live (live_count_o %0d)", live_count));
-
-    // A line may be reused once its data sits in the D2H output register.
-    if (data_valid && by_uqid.exists(data.uqid)) begin
-      int s = by_uqid[data.uqid];
-      if (!snoops[s].from_victim && snoops[s].sdb >= 0 && sdb_owner[snoops[s].sdb] == s)
-        sdb_owner[snoops[s].sdb] = -1;
-    end
 
     op_valid_q   = op_valid;
     op_q         = op;
@@ -451,11 +474,11 @@ module hwd_snoop_eng_tb;
       int     dup = 0;
       void'(send_queue.pop_front());
       s.msg         = fire_req_v;
-      s.release_at  = 0;
       s.presented   = 0;
       s.in_pipe     = 0;
       s.parked      = 0;
-      s.released    = 0;
+      s.result_at   = 0;
+      s.rsp_at      = 0;
       s.has_result  = 0;
       s.rsp_op      = RspIHitI;
       s.with_data   = 0;
@@ -470,7 +493,6 @@ module hwd_snoop_eng_tb;
       s.bank        = fire_req_v.addr[BankW-1:0];
       s.accepted    = cycle;
       s.trk         = -1;
-      s.sdb         = -1;
       foreach (snoops[k]) if (!snoops[k].done && snoops[k].msg.addr == fire_req_v.addr) dup = 1;
       if (dup) err_dup_expected.push_back(fire_req_v.uqid);
       snoops.push_back(s);
@@ -490,45 +512,28 @@ module hwd_snoop_eng_tb;
         int       s = -1;
         t2_item_t t;
         foreach (snoops[k])
-        if (!snoops[k].done && !snoops[k].in_pipe && !snoops[k].has_result && snoops[k].bank == b &&
-              snoops[k].msg.addr == o.addr && snoops[k].msg.opcode == o.opcode &&
-              (!snoops[k].parked || snoops[k].released) && s < 0)
+        if (!snoops[k].done && !snoops[k].in_pipe && !snoops[k].has_result && !snoops[k].parked &&
+              snoops[k].bank == b && snoops[k].msg.addr == o.addr &&
+              snoops[k].msg.opcode == o.opcode && s < 0)
           s = k;
         if (s < 0) begin
-          fail($sformatf("bank %0d presented a snoop that is not waiting (addr %h)", b, o.addr));
+          bit again = 0;
+          foreach (snoops[k])
+            if (!snoops[k].done && snoops[k].parked && snoops[k].msg.addr == o.addr) again = 1;
+          if (again) fail($sformatf("bank %0d presented parked snoop to %h again", b, o.addr));
+          else fail($sformatf("bank %0d presented a snoop that is not waiting (addr %h)", b, o.addr));
           continue;
         end
         if (o.addr[BankW-1:0] != b)
           fail($sformatf("bank %0d presented a snoop of bank %0d", b, o.addr[BankW-1:0]));
-        if (sdb_owner[o.sdb_idx] >= 0)
-          fail($sformatf("snoop data line %0d presented while held by another snoop", o.sdb_idx));
-        sdb_owner[o.sdb_idx] = s;
+        if (snoops[s].presented) fail($sformatf("snoop uqid %0d presented twice", snoops[s].msg.uqid));
 
-        // order within the bank
-        if (snoops[s].parked) begin
-          foreach (released_wait[b][k])
-          if (released_wait[b][k] == s) begin
-            released_wait[b].delete(k);
-            break;
-          end
-        end else begin
-          if (released_wait[b].size() > 0 && snoops[released_wait[b][0]].release_at + 2 < fire_shown_since[b])
-            fail($sformatf(
-                 "bank %0d presented uqid %0d from cycle %0d ahead of uqid %0d released in cycle %0d",
-                 b,
-                 snoops[s].msg.uqid,
-                 fire_shown_since[b],
-                 snoops[released_wait[b][0]].msg.uqid,
-                 snoops[released_wait[b][0]].release_at
-                 ));
-          if (bank_order[b].size() == 0 || bank_order[b][0] != s)
-            fail($sformatf(
-                 "bank %0d presented snoop uqid %0d out of arrival order", b, snoops[s].msg.uqid));
-          else void'(bank_order[b].pop_front());
-        end
+        // arrival order within the bank
+        if (bank_order[b].size() == 0 || bank_order[b][0] != s)
+          fail($sformatf("bank %0d presented snoop uqid %0d out of arrival order", b,
+                         snoops[s].msg.uqid));
+        else void'(bank_order[b].pop_front());
 
-        if (snoops[s].presented && snoops[s].slot != o.slot)
-          fail($sformatf("snoop uqid %0d presented again with another slot", snoops[s].msg.uqid));
         foreach (snoops[k])
         if (k != s && !snoops[k].done && snoops[k].presented && snoops[k].slot == o.slot)
           fail($sformatf("slot %0d presented for two live snoops", o.slot));
@@ -544,7 +549,6 @@ module hwd_snoop_eng_tb;
           );
         snoops[s].presented = 1;
         snoops[s].in_pipe   = 1;
-        snoops[s].sdb       = o.sdb_idx;
         t.due               = cycle + T2Distance - 1;
         t.bank              = b;
         t.snoop             = s;
@@ -560,30 +564,26 @@ module hwd_snoop_eng_tb;
         int          s = fire_result_s[b];
         snoops[s].in_pipe = 0;
         if (r.park) begin
-          retire_item_t ri;
-          snoops[s].parked         = 1;
-          snoops[s].released       = 0;
-          snoops[s].trk            = r.trk;
-          sdb_owner[snoops[s].sdb] = -1;
-          snoops[s].sdb            = -1;
-          ri.due                   = cycle + 20 + $urandom_range(40);
-          ri.bank                  = b;
-          ri.trk                   = r.trk;
-          if (plan_trk.exists(
-                  snoops[s].msg.uqid
-              ) && plan_trk[snoops[s].msg.uqid] >= 0 && !hold_retire)
-            retire_queue.push_back(ri);
+          answer_item_t a;
+          snoops[s].parked = 1;
+          snoops[s].trk    = r.trk;
+          a.due            = cycle + 1 + $urandom_range(answer_delay_max);
+          a.snoop          = s;
+          answer_queue.push_back(a);
+          if (verbose) $display("[%0d] bank %0d parks uqid %0d", cycle, b, snoops[s].msg.uqid);
         end else begin
           snoops[s].has_result  = 1;
+          snoops[s].result_at   = cycle;
           snoops[s].rsp_op      = r.rsp;
           snoops[s].with_data   = r.data;
           snoops[s].from_victim = r.from_victim;
           snoops[s].vic_idx     = r.vic_idx;
+          if (snoops[s].parked) answer_log.push_back(s);
           if (r.data && !r.from_victim) begin
             d2_item_t d;
             d.due  = cycle + D2Distance - 1;
             d.bank = b;
-            d.sdb  = snoops[s].sdb;
+            d.sdb  = snoops[s].slot;
             d.data = rand_line();
             d2_queue.push_back(d);
             snoops[s].line_data  = d.data;
@@ -592,22 +592,8 @@ module hwd_snoop_eng_tb;
             snoops[s].line_data  = vb_data[r.vic_idx];
             snoops[s].line_known = 1;
           end
-          if (!r.data || r.from_victim) begin
-            sdb_owner[snoops[s].sdb] = -1;
-          end
         end
         progress = 1;
-      end
-      if (fire_retire[b]) begin
-        foreach (snoops[k]) begin
-          if (!snoops[k].done && snoops[k].bank == b && snoops[k].parked && !snoops[k].released &&
-              snoops[k].trk == fire_retire_v[b]) begin
-            snoops[k].released   = 1;
-            snoops[k].release_at = cycle;
-            released_wait[b].push_back(k);
-            if (verbose) $display("[%0d] bank %0d releases uqid %0d", cycle, b, snoops[k].msg.uqid);
-          end
-        end
       end
     end
 
@@ -631,6 +617,11 @@ module hwd_snoop_eng_tb;
         if (snoops[k].msg.addr == snoops[s].msg.addr && !snoops[k].rsp_sent)
           fail($sformatf("uqid %0d answered ahead of an older snoop to its line", fire_rsp_v.uqid));
         snoops[s].rsp_sent = 1;
+        snoops[s].rsp_at   = cycle;
+        if (snoops[s].parked) rsp_log.push_back(s);
+        if (check_delay && cycle - snoops[s].result_at > RspDelayMax)
+          fail($sformatf("uqid %0d response %0d cycles after its result", fire_rsp_v.uqid,
+                         cycle - snoops[s].result_at));
         if (verbose)
           $display("[%0d] response uqid %0d opcode %0d", cycle, fire_rsp_v.uqid, fire_rsp_v.opcode);
         if (!snoops[s].parked && lat > worst_latency) worst_latency = lat;
@@ -651,6 +642,10 @@ module hwd_snoop_eng_tb;
           fail($sformatf("data for uqid %0d without all byte enables", fire_data_v.uqid));
         if (fire_data_v.data != snoops[s].line_data)
           fail($sformatf("data for uqid %0d differs from its line", fire_data_v.uqid));
+        else data_ok++;
+        if (check_delay && snoops[s].rsp_sent && cycle - snoops[s].rsp_at > DataDelayMax)
+          fail($sformatf("uqid %0d data %0d cycles after its response", fire_data_v.uqid,
+                         cycle - snoops[s].rsp_at));
         snoops[s].data_sent = 1;
         if (snoops[s].rsp_sent) finish_snoop(s);
       end
@@ -694,13 +689,13 @@ module hwd_snoop_eng_tb;
     send_queue.delete();
     t2_queue.delete();
     d2_queue.delete();
-    retire_queue.delete();
+    answer_queue.delete();
+    answer_log.delete();
+    rsp_log.delete();
     err_dup_expected.delete();
     for (int b = 0; b < NumBanks; b++) begin
       bank_order[b].delete();
-      released_wait[b].delete();
     end
-    for (int k = 0; k < SnpDataLines; k++) sdb_owner[k] = -1;
     live      = 0;
     freed     = 0;
     completed = 0;
@@ -817,43 +812,116 @@ module hwd_snoop_eng_tb;
     if (freed != 40) fail($sformatf("%0d slot_free pulses, expected 40", freed));
   endtask
 
-  // at most 8 snoop data lines reserved, given back after data
+  // every slot owns a buffer line, so presentation never waits for one
   task automatic test_sdb();
     data_ready_pct = 0;
-    for (int n = 0; n < 16; n++) snoop(SnpInv, addr_in(n % NumBanks, n), OutCache);
+    for (int n = 0; n < NumSnpSlots; n++) snoop(SnpInv, addr_in(n % NumBanks, n), OutCache);
     tick(150);
-    if (sdb_in_use() != SnpDataLines)
-      fail($sformatf("%0d snoop data lines in use with data held back, expected 8", sdb_in_use()));
+    if (live != NumSnpSlots) fail($sformatf("%0d snoops accepted with data held back, expected 32", live));
+    if (count_results() != NumSnpSlots)
+      fail($sformatf("%0d of 32 snoops decided with D2H Data held back", count_results()));
     data_ready_pct = 100;
     wait_all();
-    // no-data answers and parks give the line back at once
+
+    // answers without data never touch the buffer
     data_ready_pct = 0;
     for (int n = 0; n < 12; n++) snoop(SnpCur, addr_in(n % NumBanks, 100 + n), OutNone);
     wait_all();
     data_ready_pct = 100;
   endtask
 
+  // data lines land by slot, from four banks at once and out of slot order
+  task automatic test_sdb_slot();
+    int start = data_ok;
+
+    // four banks decide together, their lines land in one cycle
+    set_all_ready(0);
+    data_ready_pct = 30;
+    for (int n = 0; n < 16; n++)
+      snoop(h2d_req_op_e'(n % 3), addr_in(n % NumBanks, 1000 + n), OutCache);
+    tick(40);
+    set_all_ready(100);
+    wait_all();
+
+    // parked snoops answered with data in falling slot order
+    hold_answer = 1'b1;
+    for (int n = 0; n < 16; n++)
+      snoop(h2d_req_op_e'(n % 3), addr_in(n % NumBanks, 1100 + n), OutPark, OutCache, n);
+    tick(100);
+    if (count_parked() != 16) fail($sformatf("%0d of 16 snoops parked", count_parked()));
+    answer_queue.sort() with (-snoops[item.snoop].slot);
+    foreach (answer_queue[k]) answer_queue[k].due = cycle + 1;
+    hold_answer = 1'b0;
+    wait_all();
+
+    // slots reused many times with mixed answers and backpressure
+    set_all_ready(60);
+    data_ready_pct = 50;
+    rsp_ready_pct  = 70;
+    for (int n = 0; n < 160; n++) begin
+      int b = $urandom_range(NumBanks - 1);
+      if (chance(25))
+        snoop(h2d_req_op_e'($urandom_range(2)), addr_in(b, 1200 + n), OutPark, OutCache, n % 64);
+      else snoop(h2d_req_op_e'($urandom_range(2)), addr_in(b, 1200 + n), OutCache);
+      if (chance(30)) tick();
+    end
+    wait_all(20000);
+
+    if (data_ok - start != 192)
+      fail($sformatf("%0d snoop data lines checked, expected 192", data_ok - start));
+  endtask
+
   // eight parked snoops; new snoops behind them are still answered
   task automatic test_park8();
     int early;
-    hold_retire = 1'b1;
+    hold_answer = 1'b1;
     for (int n = 0; n < 8; n++) snoop(SnpData, addr_in(n % 2, 200 + n), OutPark, OutCache, n);
     tick(60);
     for (int n = 0; n < 16; n++) snoop(SnpInv, addr_in(n % NumBanks, 300 + n), OutCache);
     tick(300);
     early = completed;
     if (early != 16) fail($sformatf("%0d of 16 snoops behind parked ones answered", early));
+    if (count_parked() != 8) fail($sformatf("%0d of 8 snoops parked", count_parked()));
     foreach (snoops[k])
-      if (snoops[k].parked && snoops[k].done) fail("parked snoop answered before its retire");
-    // retire the trackers
-    for (int n = 0; n < 8; n++) begin
-      retire_item_t r;
-      r.due  = cycle + 1 + n;
-      r.bank = n % 2;
-      r.trk  = n;
-      retire_queue.push_back(r);
-    end
-    hold_retire = 1'b0;
+      if (snoops[k].parked && snoops[k].rsp_sent) fail("parked snoop answered before its completion");
+    hold_answer = 1'b0;
+    wait_all();
+  endtask
+
+  // 32 parked snoops, each answered by a later result for its slot
+  task automatic test_park_answer();
+    hold_answer = 1'b1;
+    for (int n = 0; n < NumSnpSlots; n++)
+      snoop(h2d_req_op_e'(n % 3), addr_in(n % NumBanks, 1500 + n), OutPark,
+            (n % 2) ? OutCache : OutNone, n);
+    tick(200);
+    if (live != NumSnpSlots) fail($sformatf("%0d snoops live, expected 32", live));
+    if (count_parked() != NumSnpSlots)
+      fail($sformatf("%0d of 32 snoops parked", count_parked()));
+    if (completed != 0) fail($sformatf("%0d parked snoops answered with no completion", completed));
+
+    // one completion per cycle, in shuffled order
+    answer_queue.shuffle();
+    foreach (answer_queue[k]) answer_queue[k].due = cycle + 1 + k;
+    answer_log.delete();
+    rsp_log.delete();
+    check_delay = 1'b1;
+    hold_answer = 1'b0;
+    wait_all();
+    check_delay = 1'b0;
+    if (answer_log.size() != NumSnpSlots || rsp_log.size() != NumSnpSlots)
+      fail($sformatf("%0d completions and %0d responses, expected 32", answer_log.size(),
+                     rsp_log.size()));
+    else
+      foreach (answer_log[k])
+        if (rsp_log[k] != answer_log[k]) begin
+          fail($sformatf("response %0d is uqid %0d, expected uqid %0d in completion order", k,
+                         snoops[rsp_log[k]].msg.uqid, snoops[answer_log[k]].msg.uqid));
+          break;
+        end
+
+    // the freed slots take new snoops
+    for (int n = 0; n < 8; n++) snoop(SnpData, addr_in(n % NumBanks, 1600 + n), OutCache);
     wait_all();
   endtask
 
@@ -911,7 +979,7 @@ module hwd_snoop_eng_tb;
 
   // reset in mid-traffic, then a snoop in the first cycle
   task automatic test_reset();
-    hold_retire = 1'b1;
+    hold_answer = 1'b1;
     set_all_ready(50);
     data_ready_pct = 30;
     for (int n = 0; n < 24; n++) begin
@@ -932,7 +1000,7 @@ module hwd_snoop_eng_tb;
     @(posedge clk);
     #1;
     rst_n = 1'b1;
-    hold_retire = 1'b0;
+    hold_answer = 1'b0;
     set_all_ready(100);
     data_ready_pct = 100;
     snoop(SnpInv, addr_in(2, 990), OutCache);
@@ -951,8 +1019,8 @@ module hwd_snoop_eng_tb;
     for (int n = 0; n < 300; n++) begin
       int b = $urandom_range(NumBanks - 1);
       if (chance(15))
-        snoop(h2d_req_op_e'($urandom_range(2)), addr_in(b, 700 + n), OutPark, rand_outcome(),
-              n % 32);
+        snoop(h2d_req_op_e'($urandom_range(2)), addr_in(b, 700 + n), OutPark,
+              chance(50) ? OutCache : OutNone, n % 32);
       else
         snoop(h2d_req_op_e'($urandom_range(2)), addr_in(b, 700 + n), rand_outcome(), OutNone, -1,
               n % NumVictims);
@@ -978,13 +1046,15 @@ module hwd_snoop_eng_tb;
     freed            = 0;
     completed        = 0;
     worst_latency    = 0;
+    data_ok          = 0;
     next_uqid        = 1;
-    hold_retire      = 0;
+    hold_answer      = 0;
+    answer_delay_max = 40;
+    check_delay      = 0;
     rsp_ready_pct    = 100;
     data_ready_pct   = 100;
     retire_noise_pct = 0;
     set_all_ready(100);
-    for (int k = 0; k < SnpDataLines; k++) sdb_owner[k] = -1;
     for (int v = 0; v < NumVictims; v++) begin
       vb_data[v]  = rand_line();
       vb_valid[v] = 1'b1;
@@ -997,18 +1067,20 @@ module hwd_snoop_eng_tb;
     tick(2);
 
     case (test_name)
-      "basic":   test_basic();
-      "order":   test_order();
-      "slots":   test_slots();
-      "sdb":     test_sdb();
-      "park8":   test_park8();
-      "victim":  test_victim();
-      "dup":     test_dup();
-      "backlog": test_backlog();
-      "random":  test_random();
-      "rate":    test_rate();
-      "reset":   test_reset();
-      default:   fail({"unknown test ", test_name});
+      "basic":       test_basic();
+      "order":       test_order();
+      "slots":       test_slots();
+      "sdb":         test_sdb();
+      "sdb_slot":    test_sdb_slot();
+      "park8":       test_park8();
+      "park_answer": test_park_answer();
+      "victim":      test_victim();
+      "dup":         test_dup();
+      "backlog":     test_backlog();
+      "random":      test_random();
+      "rate":        test_rate();
+      "reset":       test_reset();
+      default:       fail({"unknown test ", test_name});
     endcase
 
     tick(10);

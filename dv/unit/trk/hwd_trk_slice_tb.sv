@@ -38,7 +38,7 @@ module hwd_trk_slice_tb;
   trk_idx_t                                          query_idx;
   trk_status_t                                       status;
   logic                                              park_valid;
-  trk_idx_t                                          park_idx;
+  trk_park_t                                         park;
   logic                                              retire_valid;
   trk_idx_t                                          retire_idx;
   logic                                              req_valid;
@@ -56,11 +56,12 @@ module hwd_trk_slice_tb;
   logic         [NumDataLanes-1:0]                   fill_done_valid;
   fill_done_t   [NumDataLanes-1:0]                   fill_done;
   logic                                              commit_loaded;
+  commit_idx_t                                       commit_loaded_idx;
   logic         [NumDataLanes-1:0]                   rb_valid;
   rb_fill_t     [NumDataLanes-1:0]                   rb;
   logic         [    NumPorts-1:0][NumDataLanes-1:0] rb_ready;
   logic         [    NumPorts-1:0]                   resend_valid;
-  buf_idx_t                                          resend_idx;
+  resend_req_t                                       resend;
   logic         [    NumPorts-1:0]                   resend_ready;
   logic                                              vb_release_valid;
   vic_idx_t                                          vb_release_idx;
@@ -72,50 +73,51 @@ module hwd_trk_slice_tb;
   hwd_trk_slice #(
       .BankId(Bank)
   ) u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .free_valid_o      (free_valid),
-      .free_idx_o        (free_idx),
-      .alloc_valid_i     (alloc_valid),
-      .alloc_i           (alloc),
-      .op_valid_o        (op_valid),
-      .op_ready_i        (op_ready),
-      .op_o              (op),
-      .replay_valid_i    (replay_valid),
-      .replay_i          (replay),
-      .query_idx_i       (query_idx),
-      .status_o          (status),
-      .park_valid_i      (park_valid),
-      .park_idx_i        (park_idx),
-      .retire_valid_i    (retire_valid),
-      .retire_idx_i      (retire_idx),
-      .d2h_req_valid_o   (req_valid),
-      .d2h_req_ready_i   (req_ready),
-      .d2h_req_o         (req),
-      .h2d_rsp_valid_i   (rsp_valid),
-      .h2d_rsp_ready_o   (rsp_ready),
-      .h2d_rsp_i         (rsp),
-      .h2d_data_valid_i  (data_valid),
-      .h2d_data_ready_o  (data_ready),
-      .h2d_data_i        (data),
-      .fill_valid_o      (fill_valid),
-      .fill_ready_i      (fill_ready),
-      .fill_o            (fill),
-      .fill_done_valid_i (fill_done_valid),
-      .fill_done_i       (fill_done),
-      .commit_loaded_i   (commit_loaded),
-      .rb_fill_valid_o   (rb_valid),
-      .rb_fill_o         (rb),
-      .rb_fill_ready_i   (rb_ready),
-      .resend_valid_o    (resend_valid),
-      .resend_idx_o      (resend_idx),
-      .resend_ready_i    (resend_ready),
-      .vb_release_valid_i(vb_release_valid),
-      .vb_release_idx_i  (vb_release_idx),
-      .flush_i           (flush),
-      .inrange_live_o    (inrange),
-      .live_count_o      (live_count),
-      .err_o             (err)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .free_valid_o        (free_valid),
+      .free_idx_o          (free_idx),
+      .alloc_valid_i       (alloc_valid),
+      .alloc_i             (alloc),
+      .op_valid_o          (op_valid),
+      .op_ready_i          (op_ready),
+      .op_o                (op),
+      .replay_valid_i      (replay_valid),
+      .replay_i            (replay),
+      .query_idx_i         (query_idx),
+      .status_o            (status),
+      .park_valid_i        (park_valid),
+      .park_i              (park),
+      .retire_valid_i      (retire_valid),
+      .retire_idx_i        (retire_idx),
+      .d2h_req_valid_o     (req_valid),
+      .d2h_req_ready_i     (req_ready),
+      .d2h_req_o           (req),
+      .h2d_rsp_valid_i     (rsp_valid),
+      .h2d_rsp_ready_o     (rsp_ready),
+      .h2d_rsp_i           (rsp),
+      .h2d_data_valid_i    (data_valid),
+      .h2d_data_ready_o    (data_ready),
+      .h2d_data_i          (data),
+      .fill_valid_o        (fill_valid),
+      .fill_ready_i        (fill_ready),
+      .fill_o              (fill),
+      .fill_done_valid_i   (fill_done_valid),
+      .fill_done_i         (fill_done),
+      .commit_loaded_i     (commit_loaded),
+      .commit_loaded_idx_i (commit_loaded_idx),
+      .rb_fill_valid_o     (rb_valid),
+      .rb_fill_o           (rb),
+      .rb_fill_ready_i     (rb_ready),
+      .resend_valid_o      (resend_valid),
+      .resend_o            (resend),
+      .resend_ready_i      (resend_ready),
+      .vb_release_valid_i  (vb_release_valid),
+      .vb_release_idx_i    (vb_release_idx),
+      .flush_i             (flush),
+      .inrange_live_o      (inrange),
+      .live_count_o        (live_count),
+      .err_o               (err)
   );
 
   initial clk = 1'b0;
@@ -143,8 +145,11 @@ module hwd_trk_slice_tb;
     half_t       half_data[2];
     bit          owned_replay;
     bit          parked;
+    snp_slot_t   snp_slot;
+    h2d_req_op_e snp_op;
     bit          resend_seen;
     bit          resend_taken;
+    int          commit_line;
     bit          committed;
     bit          woken;
     bit          op_taken;
@@ -172,9 +177,11 @@ module hwd_trk_slice_tb;
   int          resend_ready_pct;
   int          op_ready_pct;
   int          fill_done_max;
+  int          commit_delay_max;
   bit          op_hold;
   bit          resend_hold;
   bit          fill_done_hold;
+  bit          commit_hold;
   bit          verbose;
 
   h2d_rsp_t    rsp_queue        [           $];
@@ -205,15 +212,19 @@ module hwd_trk_slice_tb;
   t2_pending_t                t2_pending         [         $];
 
   typedef struct {
-    longint due;
-    int     trk;
+    longint      due;
+    int          trk;
+    commit_idx_t line;
   } commit_pending_t;
 
   commit_pending_t            commit_due         [         $];
+  int                         commit_owner       [CommitDepth];
 
   int                         issue_count        [TrkPerBank];
   trk_op_t                    op_log             [         $];
   int                         resend_log         [         $];
+  int                         retire_log         [         $];
+  int                         parked_answers;
 
   bit                         alloc_req;
   int                         alloc_done_idx;
@@ -222,7 +233,7 @@ module hwd_trk_slice_tb;
   bit                         release_req;
   vic_idx_t                   release_next;
   bit                         park_req;
-  trk_idx_t                   park_next;
+  trk_park_t                  park_next;
   bit                         query_override;
   trk_idx_t                   query_next;
 
@@ -233,7 +244,7 @@ module hwd_trk_slice_tb;
   d2h_req_t                   req_q;
   logic                       req_ready_q;
   logic        [NumPorts-1:0] resend_valid_q;
-  buf_idx_t                   resend_idx_q;
+  resend_req_t                resend_q;
   logic        [NumPorts-1:0] resend_ready_q;
 
   function automatic void fail(string msg);
@@ -298,11 +309,19 @@ module hwd_trk_slice_tb;
     return t;
   endfunction
 
-  // a resend holds its commit buffer entry until the tracker retires
+  // a resend holds its commit buffer line until the tracker retires
   function automatic int outstanding_resends();
     int n = 0;
-    for (int i = 0; i < TrkPerBank; i++) if (model[i].live && model[i].resend_seen) n++;
+    for (int k = 0; k < CommitDepth; k++) if (commit_owner[k] >= 0) n++;
     return n;
+  endfunction
+
+  function automatic bit installs(int i);
+    return model[i].a.has_way && model[i].opcode != D2hRdCurr;
+  endfunction
+
+  function automatic bit flush_covers(line_addr_t addr);
+    return flush.active && (flush.all || (addr >= flush.base && addr <= flush.limit));
   endfunction
 
   function automatic void expect_err(err_class_e cls, int src, cqid_t cqid);
@@ -331,20 +350,21 @@ module hwd_trk_slice_tb;
 
   task automatic drive_inputs();
     // pipeline side pulses
-    alloc_valid      = 1'b0;
-    alloc            = '0;
-    replay_valid     = 1'b0;
-    replay           = '0;
-    retire_valid     = 1'b0;
-    retire_idx       = '0;
-    park_valid       = 1'b0;
-    park_idx         = '0;
-    vb_release_valid = 1'b0;
-    vb_release_idx   = '0;
-    fill_done_valid  = '0;
-    fill_done        = '0;
-    commit_loaded    = 1'b0;
-    query_idx        = query_override ? query_next : trk_idx_t'($urandom_range(TrkPerBank - 1));
+    alloc_valid       = 1'b0;
+    alloc             = '0;
+    replay_valid      = 1'b0;
+    replay            = '0;
+    retire_valid      = 1'b0;
+    retire_idx        = '0;
+    park_valid        = 1'b0;
+    park              = '0;
+    vb_release_valid  = 1'b0;
+    vb_release_idx    = '0;
+    fill_done_valid   = '0;
+    fill_done         = '0;
+    commit_loaded     = 1'b0;
+    commit_loaded_idx = '0;
+    query_idx         = query_override ? query_next : trk_idx_t'($urandom_range(TrkPerBank - 1));
 
     if (!rst_n) begin
       rsp_valid  = 1'b0;
@@ -372,7 +392,7 @@ module hwd_trk_slice_tb;
     end
     if (park_req) begin
       park_valid = 1'b1;
-      park_idx   = park_next;
+      park       = park_next;
       park_req   = 1'b0;
     end
 
@@ -392,9 +412,11 @@ module hwd_trk_slice_tb;
         model[f.trk].written[f.half] = 1'b1;
       end
     end
-    if (commit_due.size() > 0 && commit_due[0].due <= cycle) begin
+    // one commit line loaded per cycle, the earliest due first
+    if (!commit_hold && commit_due.size() > 0 && commit_due[0].due <= cycle) begin
       commit_pending_t c = commit_due.pop_front();
-      commit_loaded = 1'b1;
+      commit_loaded     = 1'b1;
+      commit_loaded_idx = c.line;
       if (c.trk >= 0) model[c.trk].committed = 1'b1;
     end
 
@@ -454,7 +476,7 @@ module hwd_trk_slice_tb;
   bit                             fire_release;
   vic_idx_t                       fire_release_v;
   bit                             fire_park;
-  trk_idx_t                       fire_park_v;
+  trk_park_t                      fire_park_v;
   bit                             fire_retire;
   trk_idx_t                       fire_retire_v;
   bit                             fire_replay;
@@ -474,7 +496,7 @@ module hwd_trk_slice_tb;
   rb_fill_t                       fire_rb_v        [NumDataLanes];
   bit                             fire_resend;
   int                             fire_resend_port;
-  buf_idx_t                       fire_resend_idx;
+  resend_req_t                    fire_resend_v;
   bit                             fire_op;
   trk_op_t                        fire_op_v;
   bit                             fire_commit;
@@ -499,6 +521,8 @@ module hwd_trk_slice_tb;
       op_valid_q     = 1'b0;
       req_valid_q    = 1'b0;
       resend_valid_q = '0;
+      flush_q        = 1'b0;
+      idle_age       = FlushHold;
       if (op_valid || req_valid || |resend_valid || |fill_valid || |rb_valid)
         fail("valid output high while in reset");
       return;
@@ -524,7 +548,7 @@ module hwd_trk_slice_tb;
     fire_release   = vb_release_valid;
     fire_release_v = vb_release_idx;
     fire_park      = park_valid;
-    fire_park_v    = park_idx;
+    fire_park_v    = park;
     fire_retire    = retire_valid;
     fire_retire_v  = retire_idx;
     fire_replay    = replay_valid;
@@ -551,7 +575,7 @@ module hwd_trk_slice_tb;
     if (req_valid_q && !req_ready_q && (!req_valid || req != req_q))
       fail("d2h_req dropped or changed before ready");
     for (int p = 0; p < NumPorts; p++)
-      if (resend_valid_q[p] && !resend_ready_q[p] && (!resend_valid[p] || resend_idx != resend_idx_q))
+      if (resend_valid_q[p] && !resend_ready_q[p] && (!resend_valid[p] || resend != resend_q))
         fail($sformatf("resend to port %0d dropped or changed before ready", p));
     if ($countones(resend_valid) > 1) fail("resend_valid_o names more than one port");
 
@@ -579,14 +603,15 @@ module hwd_trk_slice_tb;
       if (resend_valid[p] && resend_ready[p]) begin
         fire_resend      = 1;
         fire_resend_port = p;
-        fire_resend_idx  = resend_idx;
+        fire_resend_v    = resend;
       end
     end
     fire_op   = op_valid && op_ready;
     fire_op_v = op;
 
     if (op_valid) check_op_offer(op);
-    for (int p = 0; p < NumPorts; p++) if (resend_valid[p]) check_resend_offer(p, resend_idx);
+    for (int p = 0; p < NumPorts; p++) if (resend_valid[p]) check_resend_offer(p, resend);
+    check_inrange();
 
     // error outputs
     for (int k = 0; k < ErrPerSlice; k++) if (err[k].valid) check_err(k, err[k]);
@@ -598,7 +623,7 @@ module hwd_trk_slice_tb;
     req_q          = req;
     req_ready_q    = req_ready;
     resend_valid_q = resend_valid;
-    resend_idx_q   = resend_idx;
+    resend_q       = resend;
     resend_ready_q = resend_ready;
   endtask
 
@@ -631,8 +656,13 @@ module hwd_trk_slice_tb;
         if (!m.go_err && o.go_state != m.go_state)
           fail($sformatf("%s: go_state %0d, expected %0d", who, o.go_state, m.go_state));
       end
+      if (m.committed && o.commit_idx != commit_idx_t'(m.commit_line))
+        fail($sformatf("%s: commit_idx %0d, expected line %0d", who, o.commit_idx, m.commit_line));
+
+      // A write that ended with GO-I may complete while its resend is still
+      // on the way, and then whether it counts as holding a line is open.
       urgent_exp = m.parked || m.committed;
-      if (o.urgent != urgent_exp)
+      if (o.urgent != urgent_exp && !(m.resend_seen && !m.committed))
         fail($sformatf("%s: urgent %0d, expected %0d", who, o.urgent, urgent_exp));
     end else begin
       if (!m.woken || m.op_taken) fail({who, ": replay offered for a tracker that was not woken"});
@@ -643,22 +673,88 @@ module hwd_trk_slice_tb;
       fail({who, ": record fields differ from the allocation"});
   endfunction
 
-  function automatic void check_resend_offer(int p, buf_idx_t idx);
+  function automatic void check_resend_offer(int p, resend_req_t r);
     int hit = -1;
+    int owner = commit_owner[r.commit_idx];
     for (int i = 0; i < TrkPerBank; i++)
-    if (model[i].live && model[i].a.write && model[i].a.port == p && model[i].a.buf_idx == idx)
+    if (model[i].live && model[i].a.write && model[i].a.port == p && model[i].a.buf_idx == r.buf_idx)
       hit = i;
     if (hit < 0) begin
-      fail($sformatf("resend for port %0d line %0d names no live write tracker", p, idx));
+      fail($sformatf("resend for port %0d line %0d names no live write tracker", p, r.buf_idx));
       return;
     end
     if (!resend_due(hit))
       fail($sformatf("resend for tracker %0d before GO and its halves were written", hit));
+    if (model[hit].resend_taken)
+      fail($sformatf("second resend for tracker %0d", hit));
+
+    // the named commit line is free, or its holder retires in this cycle
+    if (owner >= 0 && owner != hit && !(retire_valid && retire_idx == trk_idx_t'(owner)))
+      fail($sformatf("resend for tracker %0d names commit line %0d held by tracker %0d", hit,
+                     r.commit_idx, owner));
     if (!model[hit].resend_seen) begin
-      if (outstanding_resends() >= CommitDepth)
+      if (outstanding_resends() >= CommitDepth && owner < 0)
         fail($sformatf("resend for tracker %0d while %0d resends hold the commit buffer", hit,
                        outstanding_resends()));
       model[hit].resend_seen = 1'b1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Flush range flag
+  // ===========================================================================
+
+  // The flag must be high while a live tracker will install a line in range,
+  // from the cycle after its allocation. It may also be high for the first 64
+  // cycles of a flush, for 2 cycles after the last such tracker retires, and
+  // in the first cycle after the flush ends.
+  localparam int unsigned FlushHold = 64;
+  localparam int unsigned RetireGrace = 2;
+
+  bit     flush_q;
+  longint flush_age;
+  longint idle_age;
+  longint last_may_cycle;
+  int     flag_high_checks;
+  int     flag_low_checks;
+
+  function automatic void check_inrange();
+    bit must = 0;
+    bit may = 0;
+    int who = -1;
+    if (flush.active) begin
+      flush_age = flush_q ? flush_age + 1 : 0;
+      idle_age  = 0;
+    end else begin
+      idle_age = flush_q ? 0 : idle_age + 1;
+    end
+    flush_q = flush.active;
+
+    for (int i = 0; i < TrkPerBank; i++) begin
+      if (model[i].live && installs(i) && flush_covers(model[i].a.addr)) begin
+        may = 1;
+        // a tracker ended by GO-I installs nothing and need not count
+        if (!(model[i].got_go && model[i].go_err)) begin
+          must = 1;
+          who  = i;
+        end
+      end
+    end
+    if (may) last_may_cycle = cycle;
+
+    if (!flush.active) begin
+      if (inrange && idle_age >= 1) fail("inrange_live_o high after the flush ended");
+      return;
+    end
+    if (must && flush_age >= 1) begin
+      flag_high_checks++;
+      if (!inrange)
+        fail($sformatf("inrange_live_o low with tracker %0d live in range (flush cycle %0d)", who,
+                       flush_age));
+    end else if (flush_age > FlushHold && cycle - last_may_cycle > RetireGrace) begin
+      flag_low_checks++;
+      if (inrange)
+        fail($sformatf("inrange_live_o high with no tracker in range (flush cycle %0d)", flush_age));
     end
   endfunction
 
@@ -701,6 +797,9 @@ module hwd_trk_slice_tb;
       m.rb_taken      = '0;
       m.owned_replay  = 0;
       m.parked        = 0;
+      m.snp_slot      = '0;
+      m.snp_op        = SnpData;
+      m.commit_line   = -1;
       m.resend_seen   = 0;
       m.resend_taken  = 0;
       m.committed     = 0;
@@ -725,7 +824,14 @@ module hwd_trk_slice_tb;
       end
     end
 
-    if (fire_park) model[fire_park_v].parked = 1'b1;
+    if (fire_park) begin
+      int i = fire_park_v.idx;
+      if (!model[i].live || model[i].parked)
+        fail($sformatf("testbench parked on tracker %0d that is free or parked", i));
+      model[i].parked   = 1'b1;
+      model[i].snp_slot = fire_park_v.slot;
+      model[i].snp_op   = fire_park_v.opcode;
+    end
 
     if (fire_req) begin
       int i = fire_req_v.cqid[TrkIdxW-1:0];
@@ -772,9 +878,13 @@ module hwd_trk_slice_tb;
                 f.trk, f.half
             )) || m.fill_taken[f.half])
           fail($sformatf("fill for tracker %0d half %0d not expected", f.trk, f.half));
-        else if (f.set != addr_set(m.a.addr) || f.way != m.a.way || f.data != expect_data)
-          fail($sformatf("fill for tracker %0d half %0d has wrong set, way or data", f.trk, f.half
-               ));
+        else if (f.write != m.a.write)
+          fail($sformatf("fill for tracker %0d half %0d write %0d, expected %0d", f.trk, f.half,
+                         f.write, m.a.write));
+        else if (f.data != expect_data)
+          fail($sformatf("fill for tracker %0d half %0d has wrong data", f.trk, f.half));
+        else if (!f.write && (f.set != addr_set(m.a.addr) || f.way != m.a.way))
+          fail($sformatf("fill for tracker %0d half %0d has wrong set or way", f.trk, f.half));
         model[f.trk].fill_taken[f.half] = 1'b1;
         p.due = cycle + 1 + $urandom_range(fill_done_max);
         p.trk = f.trk;
@@ -807,17 +917,21 @@ module hwd_trk_slice_tb;
 
     if (fire_resend) begin
       commit_pending_t c;
-      c.trk = -1;
+      c.trk  = -1;
+      c.line = fire_resend_v.commit_idx;
       for (int i = 0; i < TrkPerBank; i++) begin
         if (model[i].live && model[i].a.write && model[i].a.port == fire_resend_port &&
-            model[i].a.buf_idx == fire_resend_idx) begin
+            model[i].a.buf_idx == fire_resend_v.buf_idx) begin
           model[i].resend_taken = 1'b1;
+          model[i].commit_line  = fire_resend_v.commit_idx;
           resend_log.push_back(i);
           c.trk = i;
         end
       end
-      c.due = cycle + 1 + $urandom_range(3);
+      commit_owner[c.line] = c.trk;
+      c.due = cycle + 1 + $urandom_range(commit_delay_max);
       commit_due.push_back(c);
+      commit_due.sort() with (item.due);
       progress = 1;
     end
 
@@ -852,6 +966,15 @@ module hwd_trk_slice_tb;
         else if (succ_exp && status_v.succ != trk_idx_t'(model[i].succ))
           fail($sformatf(
                "status of tracker %0d succ %0d, expected %0d", i, status_v.succ, model[i].succ));
+        if (status_v.parked != model[i].parked)
+          fail($sformatf("status of completing tracker %0d parked %0d, expected %0d", i,
+                         status_v.parked, model[i].parked));
+        else if (model[i].parked && (status_v.snp_slot != model[i].snp_slot ||
+                                     status_v.snp_op != model[i].snp_op))
+          fail($sformatf("status of completing tracker %0d names snoop slot %0d op %0d, expected slot %0d op %0d",
+                         i, status_v.snp_slot, status_v.snp_op, model[i].snp_slot,
+                         model[i].snp_op));
+        else if (model[i].parked) parked_answers++;
       end
     end
 
@@ -877,6 +1000,9 @@ module hwd_trk_slice_tb;
         model[s].woken         = 1'b1;
       end
       model[i].live = 1'b0;
+      if (model[i].commit_line >= 0 && commit_owner[model[i].commit_line] == i)
+        commit_owner[model[i].commit_line] = -1;
+      retire_log.push_back(i);
       progress = 1;
     end
 
@@ -957,6 +1083,7 @@ module hwd_trk_slice_tb;
     t2_pending.delete();
     commit_due.delete();
     err_expected.delete();
+    for (int k = 0; k < CommitDepth; k++) commit_owner[k] = -1;
     alloc_req          = 1'b0;
     release_req        = 1'b0;
     release_with_alloc = 1'b0;
@@ -1082,6 +1209,15 @@ module hwd_trk_slice_tb;
       end
     end
     tick(8);
+  endtask
+
+  // a snoop parks on a tracker at T2
+  task automatic park_snoop(int idx, int slot, h2d_req_op_e opcode);
+    park_next.idx    = trk_idx_t'(idx);
+    park_next.slot   = snp_slot_t'(slot);
+    park_next.opcode = opcode;
+    park_req         = 1'b1;
+    tick();
   endtask
 
   task automatic check_not_issued(int idx, int cycles);
@@ -1377,6 +1513,7 @@ module hwd_trk_slice_tb;
     int x;
     int y;
     int z;
+    int answers;
     op_hold = 1'b1;
     do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(30), 0, 30, x);
     do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(31), 1, 31, y);
@@ -1394,15 +1531,16 @@ module hwd_trk_slice_tb;
     tick(30);
     send_go(y, MesiS);
     tick(10);
-    park_req  = 1'b1;
-    park_next = trk_idx_t'(y);
-    tick(2);
+    park_snoop(y, 17, SnpInv);
+    tick();
     send_half(y, 0);
     send_half(y, 1);
     tick(30);
     op_log.delete();
+    answers = parked_answers;
     op_hold = 1'b0;
     wait_quiet();
+    if (parked_answers != answers + 1) fail("parked snoop not seen in the status at T2");
     if (op_log.size() != 3) fail($sformatf("%0d ops granted, expected 3", op_log.size()));
     else if (op_log[1].idx != trk_idx_t'(y) || !op_log[1].urgent)
       fail($sformatf(
@@ -1461,9 +1599,8 @@ module hwd_trk_slice_tb;
     send_go(w1, MesiE);
     send_go(w4, MesiE);
     tick(10);
-    park_req  = 1'b1;
-    park_next = trk_idx_t'(w4);
-    tick(2);
+    park_snoop(w4, 3, SnpData);
+    tick();
     send_half(w1, 0, 0);
     send_half(w4, 0, 1);
     send_half(w1, 1, 0);
@@ -1483,48 +1620,344 @@ module hwd_trk_slice_tb;
     fill_done_max = 6;
   endtask
 
-  // flush range match of live trackers that install a line
+  // flush range flag against its contract, each case a flush of its own
+  task automatic start_flush(bit all, line_addr_t base, line_addr_t limit);
+    flush.active = 1'b1;
+    flush.all    = all;
+    flush.base   = base;
+    flush.limit  = limit;
+  endtask
+
+  task automatic end_flush();
+    flush = '0;
+    tick(4);
+  endtask
+
+  task automatic expect_flag(bit value, string what);
+    if (inrange != value) fail($sformatf("inrange_live_o %0d %s", inrange, what));
+  endtask
+
+  task automatic finish_read(int idx, mesi_e state);
+    send_go(idx, state);
+    send_half(idx, 0);
+    send_half(idx, 1);
+  endtask
+
   task automatic test_inrange();
     int         a;
     int         b;
+    int         w;
+    int         c;
+    int         d;
     line_addr_t la = pick_addr(50);
-    line_addr_t lb;
+    line_addr_t lb = la + 64;
+    line_addr_t lw = la + 128;
+    line_addr_t lc = la + 192;
     do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, la, 0, 50, a);
-    lb = la + 64;
     do_alloc(D2hRdCurr, 0, 0, 0, -1, 0, 0, lb, 1, 51, b);
-    flush.active = 1'b1;
-    flush.all    = 1'b0;
-    flush.base   = la;
-    flush.limit  = la;
-    tick(4);
-    if (!inrange) fail("inrange_live_o low with a live tracker at the range base");
-    flush.base  = la + 1;
-    flush.limit = la + 1;
-    tick(4);
-    if (inrange) fail("inrange_live_o high with no live tracker in range");
-    flush.base  = lb;
-    flush.limit = lb;
-    tick(4);
-    if (inrange) fail("inrange_live_o high for a RdCurr tracker only");
-    flush.base  = la - 1;
-    flush.limit = la + 1;
-    tick(4);
-    if (!inrange) fail("inrange_live_o low with a live tracker inside the range");
-    flush.all = 1'b1;
-    tick(4);
-    if (!inrange) fail("inrange_live_o low for flush-all with a live tracker");
-    flush.active = 1'b0;
-    tick(4);
-    if (inrange) fail("inrange_live_o high without an active flush");
-    flush = '0;
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, lw, 2, 52, w);
     wait_issued(a);
     wait_issued(b);
-    send_go(a, MesiS);
-    send_half(a, 0);
-    send_half(a, 1);
+    wait_issued(w);
+
+    // the range holds one installing tracker
+    start_flush(0, la, la);
+    tick(FlushHold + 16);
+    expect_flag(1, "with a live tracker at the range base");
+    end_flush();
+
+    // no tracker, then a RdCurr tracker only
+    start_flush(0, la + 1, la + 1);
+    tick(FlushHold + 16);
+    expect_flag(0, "with no live tracker in range");
+    end_flush();
+    start_flush(0, lb, lb);
+    tick(FlushHold + 16);
+    expect_flag(0, "with only a RdCurr tracker in range");
+    end_flush();
+
+    // a read and a write inside, retired one after the other
+    start_flush(0, la - 1, lw);
+    tick(FlushHold + 16);
+    expect_flag(1, "with a read and a write live in range");
+    finish_read(a, MesiS);
+    wait_free(a);
+    tick(RetireGrace + 1);
+    expect_flag(1, "with a write still live in range");
+    send_go(w, MesiM);
+    send_half(w, 1);
+    send_half(w, 0);
+    wait_free(w);
+    tick(RetireGrace + 1);
+    expect_flag(0, "after the last tracker in range retired");
+    end_flush();
+
+    // allocations after the first 64 cycles, one ended by GO-I
+    start_flush(0, lc, lc + 64);
+    tick(FlushHold + 16);
+    expect_flag(0, "before the allocation in range");
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, lc, 3, 53, c);
+    expect_flag(1, "in the cycle after an allocation in range");
+    do_alloc(D2hRdOwnNoData, 1, 1, 0, -1, 0, 0, lc + 64, 0, 54, d);
+    wait_issued(c);
+    wait_issued(d);
+    tick(20);
+    expect_flag(1, "with two trackers live in range");
+    finish_read(c, MesiI);
+    wait_free(c);
+    tick(RetireGrace + 1);
+    expect_flag(1, "with a full-line write live in range");
+    send_go(d, MesiE);
+    wait_free(d);
+    tick(RetireGrace + 1);
+    expect_flag(0, "after the full-line write retired");
+    end_flush();
+
+    // flush-all with only the RdCurr tracker, then a new read
+    start_flush(1, '0, '0);
+    tick(FlushHold + 16);
+    expect_flag(0, "for flush-all with only a RdCurr tracker live");
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(57), 1, 55, c);
+    expect_flag(1, "for flush-all after an allocation");
+    end_flush();
+    expect_flag(0, "without an active flush");
+
+    // The monitor must have judged cycles of both kinds past the hold.
+    if (flag_high_checks < 100 || flag_low_checks < 30)
+      fail($sformatf("flag judged high in %0d cycles and low in %0d, too few to count",
+                     flag_high_checks, flag_low_checks));
+
+    wait_issued(c);
+    finish_read(c, MesiS);
     send_half(b, 0);
     send_half(b, 1);
     wait_quiet();
+  endtask
+
+  // sixteen resends outstanding, loaded out of order, a parked writer asked first
+  task automatic test_resend16();
+    int          w          [$];
+    int          lines_seen [CommitDepth];
+    int          p;
+    int          q;
+    int          n;
+    resend_ready_pct = 100;
+    fill_done_max    = 2;
+    commit_hold      = 1'b1;
+    resend_log.delete();
+    retire_log.delete();
+    for (int k = 0; k < CommitDepth + 2; k++) begin
+      int t;
+      do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, pick_addr(60 + k), k % NumPorts, k, t);
+      w.push_back(t);
+    end
+    foreach (w[k]) wait_issued(w[k]);
+
+    // sixteen writers fill the commit buffer
+    for (int k = 0; k < CommitDepth; k++) begin
+      send_go(w[k], (k % 2) ? MesiM : MesiE);
+      send_half(w[k], k % 2);
+      send_half(w[k], 1 - k % 2);
+    end
+    n = 0;
+    while (resend_log.size() < CommitDepth && n++ < 400) tick();
+    if (resend_log.size() != CommitDepth)
+      fail($sformatf("%0d resends outstanding, expected %0d", resend_log.size(), CommitDepth));
+    foreach (lines_seen[k]) lines_seen[k] = 0;
+    foreach (resend_log[k]) lines_seen[model[resend_log[k]].commit_line]++;
+    foreach (lines_seen[k])
+      if (lines_seen[k] != 1) fail($sformatf("commit line %0d named %0d times", k, lines_seen[k]));
+
+    // two more writers due, no line left for them
+    q = w[CommitDepth];
+    p = w[CommitDepth+1];
+    finish_read(q, MesiE);
+    tick(10);
+    finish_read(p, MesiM);
+    tick(30);
+    if (resend_log.size() != CommitDepth)
+      fail($sformatf("resend requested with all %0d commit lines held", CommitDepth));
+    if (!(resend_due(p) && resend_due(q))) fail("the two extra writers are not due for a resend");
+    park_snoop(p, 9, SnpInv);
+    tick(4);
+
+    // loads in shuffled order, one completion retires first and frees its line
+    commit_due.shuffle();
+    foreach (commit_due[k]) commit_due[k].due = cycle + 1 + 2 * k;
+    commit_hold = 1'b0;
+    n = 0;
+    while (resend_log.size() < CommitDepth + 2 && n++ < 600) tick();
+    if (resend_log.size() < CommitDepth + 2)
+      fail($sformatf("%0d resends after the lines freed, expected 2", resend_log.size() - CommitDepth));
+    else if (resend_log[CommitDepth] != p || resend_log[CommitDepth+1] != q)
+      fail($sformatf("resends after the lines freed went to %0d then %0d, expected parked %0d first",
+                     resend_log[CommitDepth], resend_log[CommitDepth+1], p));
+    wait_quiet();
+
+    // retirement followed the shuffled loads, not the request order
+    if (retire_log.size() != CommitDepth + 2)
+      fail($sformatf("%0d writers retired, expected %0d", retire_log.size(), CommitDepth + 2));
+    else begin
+      bit same = 1;
+      for (int k = 0; k < CommitDepth; k++) if (retire_log[k] != resend_log[k]) same = 0;
+      if (same) fail("loads were shuffled but the writers retired in request order");
+    end
+
+    // a second round reuses lines freed in any order, with random load delays
+    commit_delay_max = 12;
+    resend_ready_pct = 70;
+    w.delete();
+    for (int k = 0; k < 40; k++) begin
+      int t;
+      do_alloc((k % 5 == 0) ? D2hRdOwnNoData : D2hRdOwn, 1, 1, 0, -1, 0, 0, pick_addr(100 + k),
+               k % NumPorts, 20 + k, t);
+      w.push_back(t);
+    end
+    foreach (w[k]) wait_issued(w[k]);
+    foreach (w[k]) begin
+      send_go(w[k], (model[w[k]].opcode == D2hRdOwnNoData || k % 2) ? MesiE : MesiM);
+      if (model[w[k]].opcode != D2hRdOwnNoData) begin
+        send_half(w[k], 0);
+        send_half(w[k], 1);
+      end
+      if (chance(50)) tick();
+    end
+    wait_quiet(8000);
+    commit_delay_max = 3;
+    fill_done_max    = 6;
+  endtask
+
+  // ownership reads: GO-E and GO-M install, GO-I fails, GO-S is illegal
+  task automatic test_own_read();
+    mesi_e states[4] = '{MesiE, MesiM, MesiI, MesiS};
+    int    idx   [4];
+    int    answers = parked_answers;
+
+    // one at a time, a snoop parked on the GO-E read
+    foreach (states[k]) begin
+      do_alloc(D2hRdOwn, 0, 1, 0, -1, 0, 0, pick_addr(70 + k), k % NumPorts, 30 + k, idx[k]);
+      wait_issued(idx[k]);
+      op_log.delete();
+      send_go(idx[k], states[k]);
+      tick(6);
+      if (k == 0) park_snoop(idx[k], 12, SnpData);
+      send_half(idx[k], 1);
+      send_half(idx[k], 0);
+      wait_free(idx[k]);
+      check_own_read(idx[k], states[k], k == 0);
+    end
+    if (parked_answers != answers + 1) fail("parked snoop on the ownership read not seen at T2");
+
+    // all four together, halves ahead of GO
+    op_log.delete();
+    foreach (states[k])
+      do_alloc(D2hRdOwn, 0, 1, 0, -1, 0, 0, pick_addr(80 + k), k % NumPorts, 40 + k, idx[k]);
+    foreach (states[k]) wait_issued(idx[k]);
+    foreach (states[k]) begin
+      send_half(idx[k], 0);
+      send_half(idx[k], 1);
+    end
+    tick(20);
+    foreach (states[k]) send_go(idx[k], states[k]);
+    foreach (states[k]) wait_free(idx[k]);
+    foreach (states[k]) check_own_read(idx[k], states[k], 0);
+    wait_quiet();
+  endtask
+
+  task automatic check_own_read(int idx, mesi_e state, bit parked);
+    bit    err_exp = (state inside {MesiI, MesiS});
+    int    found = 0;
+    string who = $sformatf("ownership read %0d with GO-%s", idx, state.name());
+    foreach (op_log[k]) begin
+      if (op_log[k].idx == trk_idx_t'(idx) && op_log[k].kind == TrkOpComplete) begin
+        found++;
+        if (op_log[k].opcode != D2hRdOwn || op_log[k].write)
+          fail($sformatf("%s: completion opcode %0d write %0d", who, op_log[k].opcode,
+                         op_log[k].write));
+        if (op_log[k].go_err != err_exp)
+          fail($sformatf("%s: go_err %0d, expected %0d", who, op_log[k].go_err, err_exp));
+        else if (!err_exp && op_log[k].go_state != state)
+          fail($sformatf("%s: go_state %0d", who, op_log[k].go_state));
+        if (op_log[k].urgent != parked)
+          fail($sformatf("%s: urgent %0d, expected %0d", who, op_log[k].urgent, parked));
+      end
+    end
+    if (found != 1) fail($sformatf("%s: %0d completions, expected 1", who, found));
+    if (model[idx].resend_seen) fail($sformatf("%s: asked for a resend", who));
+    if (model[idx].written != 2'b11 || (!err_exp && model[idx].rb_taken != 2'b11))
+      fail($sformatf("%s: halves written %b, in the read buffer %b", who, model[idx].written,
+                     model[idx].rb_taken));
+  endtask
+
+  // the park record is visible in the status of the queried tracker
+  task automatic query(int idx);
+    query_override = 1'b1;
+    query_next     = trk_idx_t'(idx);
+    tick();
+  endtask
+
+  task automatic expect_park(int idx, bit parked, int slot, h2d_req_op_e opcode);
+    query(idx);
+    if (!status.live) fail($sformatf("status of live tracker %0d not live", idx));
+    if (status.parked != parked)
+      fail($sformatf("status of tracker %0d parked %0d, expected %0d", idx, status.parked, parked));
+    else if (parked && (status.snp_slot != snp_slot_t'(slot) || status.snp_op != opcode))
+      fail($sformatf("status of tracker %0d names slot %0d op %0d, expected slot %0d op %0d", idx,
+                     status.snp_slot, status.snp_op, slot, opcode));
+  endtask
+
+  task automatic test_park_status();
+    int t        [3];
+    int filler   [$];
+    int answers = parked_answers;
+    op_hold = 1'b1;
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, pick_addr(90), 0, 60, t[0]);
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(91), 1, 61, t[1]);
+    do_alloc(D2hRdOwn, 0, 1, 0, -1, 0, 0, pick_addr(92), 2, 62, t[2]);
+    foreach (t[k]) wait_issued(t[k]);
+    send_go(t[0], MesiE);
+    send_go(t[1], MesiS);
+    send_go(t[2], MesiM);
+    tick(10);
+    foreach (t[k]) expect_park(t[k], 0, 0, SnpData);
+
+    park_snoop(t[0], 5, SnpInv);
+    expect_park(t[0], 1, 5, SnpInv);
+    expect_park(t[1], 0, 0, SnpData);
+    park_snoop(t[1], 31, SnpData);
+    park_snoop(t[2], 0, SnpCur);
+    tick(3);
+    expect_park(t[2], 1, 0, SnpCur);
+    expect_park(t[0], 1, 5, SnpInv);
+    expect_park(t[1], 1, 31, SnpData);
+
+    // the record stays through the halves, then the completions read it at T2
+    foreach (t[k]) begin
+      send_half(t[k], 0);
+      send_half(t[k], 1);
+    end
+    tick(40);
+    foreach (t[k]) expect_park(t[k], 1, (k == 0) ? 5 : (k == 1) ? 31 : 0,
+                               (k == 0) ? SnpInv : (k == 1) ? SnpData : SnpCur);
+    query_override = 1'b0;
+    op_hold        = 1'b0;
+    wait_quiet();
+    if (parked_answers != answers + 3)
+      fail($sformatf("%0d parked snoops read at T2, expected 3", parked_answers - answers));
+
+    // a reused index starts without a park
+    op_hold = 1'b1;
+    for (int n = 0; n < TrkPerBank; n++) begin
+      int f;
+      do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(n), n % NumPorts, n, f);
+      filler.push_back(f);
+    end
+    foreach (t[k]) expect_park(t[k], 0, 0, SnpData);
+    query_override = 1'b0;
+    op_hold        = 1'b0;
+    foreach (filler[n]) wait_issued(filler[n]);
+    foreach (filler[n]) finish_read(filler[n], MesiS);
+    wait_quiet(8000);
   endtask
 
   // one D2H request, one GO and two halves per cycle
@@ -1647,6 +2080,16 @@ module hwd_trk_slice_tb;
     resend_ready_pct   = 80;
     op_ready_pct       = 80;
     fill_done_max      = 6;
+    commit_delay_max   = 3;
+    commit_hold        = 0;
+    parked_answers     = 0;
+    flush_q            = 0;
+    flush_age          = 0;
+    idle_age           = FlushHold;
+    last_may_cycle     = -1000;
+    flag_high_checks   = 0;
+    flag_low_checks    = 0;
+    for (int k = 0; k < CommitDepth; k++) commit_owner[k] = -1;
     op_hold            = 0;
     resend_hold        = 0;
     fill_done_hold     = 0;
@@ -1677,6 +2120,9 @@ module hwd_trk_slice_tb;
       "vb_wait":      test_vb_wait();
       "park":         test_park();
       "resend":       test_resend();
+      "resend16":     test_resend16();
+      "own_read":     test_own_read();
+      "park_status":  test_park_status();
       "inrange":      test_inrange();
       "rate":         test_rate();
       "reset":        test_reset();
