@@ -13,6 +13,7 @@ module hwd_trk_slice_tb;
   localparam int unsigned CycleLimit = 200000;
   localparam int unsigned IdleLimit = 3000;
   localparam int unsigned T2Distance = 2;
+  localparam int unsigned UnparkedLines = 8;
 
   typedef enum int {
     PlanIssue,
@@ -145,6 +146,7 @@ module hwd_trk_slice_tb;
     half_t       half_data[2];
     bit          owned_replay;
     bit          parked;
+    longint      park_cycle;
     snp_slot_t   snp_slot;
     h2d_req_op_e snp_op;
     bit          resend_seen;
@@ -286,10 +288,11 @@ module hwd_trk_slice_tb;
     return &model[i].rb_taken;
   endfunction
 
+  // a write ended by GO-I or an illegal GO writes nothing and needs no line
   function automatic bit resend_due(int i);
     if (!model[i].live || !model[i].a.write) return 1'b0;
     if (model[i].owned_replay) return 1'b1;
-    return model[i].got_go && halves_done(i);
+    return model[i].got_go && !model[i].go_err && halves_done(i);
   endfunction
 
   function automatic bit complete_due(int i);
@@ -574,9 +577,18 @@ module hwd_trk_slice_tb;
     end
     if (req_valid_q && !req_ready_q && (!req_valid || req != req_q))
       fail("d2h_req dropped or changed before ready");
-    for (int p = 0; p < NumPorts; p++)
-      if (resend_valid_q[p] && !resend_ready_q[p] && (!resend_valid[p] || resend != resend_q))
-        fail($sformatf("resend to port %0d dropped or changed before ready", p));
+    for (int p = 0; p < NumPorts; p++) begin
+      if (resend_valid_q[p] && !resend_ready_q[p]) begin
+        resend_req_t held = resend_q;
+        resend_req_t now = resend;
+        held.urgent = 1'b0;
+        now.urgent  = 1'b0;
+        if (!resend_valid[p] || held != now)
+          fail($sformatf("resend to port %0d dropped or changed before ready", p));
+        else if (resend_q.urgent && !resend.urgent)
+          fail($sformatf("resend to port %0d lost urgent before ready", p));
+      end
+    end
     if ($countones(resend_valid) > 1) fail("resend_valid_o names more than one port");
 
     // free index offered
@@ -659,10 +671,10 @@ module hwd_trk_slice_tb;
       if (m.committed && o.commit_idx != commit_idx_t'(m.commit_line))
         fail($sformatf("%s: commit_idx %0d, expected line %0d", who, o.commit_idx, m.commit_line));
 
-      // A write that ended with GO-I may complete while its resend is still
-      // on the way, and then whether it counts as holding a line is open.
-      urgent_exp = m.parked || m.committed;
-      if (o.urgent != urgent_exp && !(m.resend_seen && !m.committed))
+      if (o.owned_replay != m.owned_replay)
+        fail($sformatf("%s: owned_replay %0d, expected %0d", who, o.owned_replay, m.owned_replay));
+      urgent_exp = m.parked;
+      if (o.urgent != urgent_exp)
         fail($sformatf("%s: urgent %0d, expected %0d", who, o.urgent, urgent_exp));
     end else begin
       if (!m.woken || m.op_taken) fail({who, ": replay offered for a tracker that was not woken"});
@@ -683,7 +695,9 @@ module hwd_trk_slice_tb;
       fail($sformatf("resend for port %0d line %0d names no live write tracker", p, r.buf_idx));
       return;
     end
-    if (!resend_due(hit))
+    if (model[hit].got_go && model[hit].go_err)
+      fail($sformatf("resend for tracker %0d that got GO-I or an illegal GO", hit));
+    else if (!resend_due(hit))
       fail($sformatf("resend for tracker %0d before GO and its halves were written", hit));
     if (model[hit].resend_taken)
       fail($sformatf("second resend for tracker %0d", hit));
@@ -692,12 +706,30 @@ module hwd_trk_slice_tb;
     if (owner >= 0 && owner != hit && !(retire_valid && retire_idx == trk_idx_t'(owner)))
       fail($sformatf("resend for tracker %0d names commit line %0d held by tracker %0d", hit,
                      r.commit_idx, owner));
+    if (r.urgent && !model[hit].parked)
+      fail($sformatf("urgent resend for tracker %0d without a parked snoop", hit));
     if (!model[hit].resend_seen) begin
       if (outstanding_resends() >= CommitDepth && owner < 0)
         fail($sformatf("resend for tracker %0d while %0d resends hold the commit buffer", hit,
                        outstanding_resends()));
+      if (!model[hit].parked && unparked_lines() >= UnparkedLines)
+        fail($sformatf("resend for tracker %0d while trackers without a parked snoop hold %0d lines",
+                       hit, unparked_lines()));
+      if (model[hit].parked && !r.urgent && cycle > model[hit].park_cycle + 1)
+        fail($sformatf("resend for tracker %0d with a parked snoop not urgent", hit));
       model[hit].resend_seen = 1'b1;
     end
+  endfunction
+
+  // lines held by trackers without a parked snoop, leaving out a holder that
+  // retires in this cycle
+  function automatic int unparked_lines();
+    int n = 0;
+    for (int k = 0; k < CommitDepth; k++) begin
+      int t = commit_owner[k];
+      if (t >= 0 && !model[t].parked && !(retire_valid && retire_idx == trk_idx_t'(t))) n++;
+    end
+    return n;
   endfunction
 
   // ===========================================================================
@@ -828,9 +860,10 @@ module hwd_trk_slice_tb;
       int i = fire_park_v.idx;
       if (!model[i].live || model[i].parked)
         fail($sformatf("testbench parked on tracker %0d that is free or parked", i));
-      model[i].parked   = 1'b1;
-      model[i].snp_slot = fire_park_v.slot;
-      model[i].snp_op   = fire_park_v.opcode;
+      model[i].parked     = 1'b1;
+      model[i].park_cycle = cycle;
+      model[i].snp_slot   = fire_park_v.slot;
+      model[i].snp_op     = fire_park_v.opcode;
     end
 
     if (fire_req) begin
@@ -1753,9 +1786,14 @@ module hwd_trk_slice_tb;
     end
     foreach (w[k]) wait_issued(w[k]);
 
-    // sixteen writers fill the commit buffer
+    // Eight writers without a snoop and eight with a parked snoop fill the
+    // commit buffer, because the first kind may hold only eight lines.
     for (int k = 0; k < CommitDepth; k++) begin
       send_go(w[k], (k % 2) ? MesiM : MesiE);
+      if (k >= UnparkedLines) begin
+        tick(4);
+        park_snoop(w[k], k, SnpInv);
+      end
       send_half(w[k], k % 2);
       send_half(w[k], 1 - k % 2);
     end
@@ -1778,7 +1816,7 @@ module hwd_trk_slice_tb;
     if (resend_log.size() != CommitDepth)
       fail($sformatf("resend requested with all %0d commit lines held", CommitDepth));
     if (!(resend_due(p) && resend_due(q))) fail("the two extra writers are not due for a resend");
-    park_snoop(p, 9, SnpInv);
+    park_snoop(p, 29, SnpInv);
     tick(4);
 
     // loads in shuffled order, one completion retires first and frees its line
@@ -1887,6 +1925,50 @@ module hwd_trk_slice_tb;
     if (model[idx].written != 2'b11 || (!err_exp && model[idx].rb_taken != 2'b11))
       fail($sformatf("%s: halves written %b, in the read buffer %b", who, model[idx].written,
                      model[idx].rb_taken));
+  endtask
+
+  // writes ended by GO-I or an illegal GO ask for no resend
+  task automatic test_write_go_i();
+    int    w     [3];
+    mesi_e state [3] = '{MesiI, MesiI, MesiS};
+    op_log.delete();
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, pick_addr(110), 0, 70, w[0]);
+    do_alloc(D2hRdOwnNoData, 1, 1, 0, -1, 0, 0, pick_addr(111), 1, 71, w[1]);
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, pick_addr(112), 2, 72, w[2]);
+    foreach (w[k]) wait_issued(w[k]);
+
+    // GO first, then the halves one by one
+    send_go(w[0], MesiI);
+    tick(10);
+    send_half(w[0], 0);
+    tick(10);
+    send_half(w[0], 1);
+    send_go(w[1], MesiI);
+
+    // a half, the illegal GO-S, then the last half
+    send_half(w[2], 1);
+    tick(4);
+    send_go(w[2], MesiS);
+    tick(10);
+    send_half(w[2], 0);
+    foreach (w[k]) wait_free(w[k]);
+
+    foreach (w[k]) begin
+      int found = 0;
+      foreach (op_log[j]) begin
+        if (op_log[j].idx == trk_idx_t'(w[k]) && op_log[j].kind == TrkOpComplete) begin
+          found++;
+          if (!op_log[j].go_err || !op_log[j].write)
+            fail($sformatf("write %0d with GO-%s completed with go_err %0d write %0d", w[k],
+                           state[k].name(), op_log[j].go_err, op_log[j].write));
+        end
+      end
+      if (found != 1) fail($sformatf("write %0d with GO-%s: %0d completions", w[k],
+                                     state[k].name(), found));
+      if (model[w[k]].resend_seen) fail($sformatf("write %0d with GO-%s asked for a resend", w[k],
+                                                  state[k].name()));
+    end
+    wait_quiet();
   endtask
 
   // the park record is visible in the status of the queried tracker
@@ -2123,6 +2205,7 @@ module hwd_trk_slice_tb;
       "resend16":     test_resend16();
       "own_read":     test_own_read();
       "park_status":  test_park_status();
+      "write_go_i":   test_write_go_i();
       "inrange":      test_inrange();
       "rate":         test_rate();
       "reset":        test_reset();
