@@ -20,7 +20,8 @@ module hwd_snoop_eng_tb;
     OutNone,
     OutCache,
     OutVictim,
-    OutPark
+    OutPark,
+    OutParkNow
   } outcome_e;
 
   // ===========================================================================
@@ -36,6 +37,7 @@ module hwd_snoop_eng_tb;
   logic        [NumBanks-1:0] op_valid;
   logic        [NumBanks-1:0] op_ready;
   snp_op_t     [NumBanks-1:0] op;
+  logic        [NumBanks-1:0] op_park;
   logic        [NumBanks-1:0] backlog;
   logic        [NumBanks-1:0] result_valid;
   snp_result_t [NumBanks-1:0] result;
@@ -64,6 +66,7 @@ module hwd_snoop_eng_tb;
       .op_valid_o      (op_valid),
       .op_ready_i      (op_ready),
       .op_o            (op),
+      .op_park_i       (op_park),
       .backlog_o       (backlog),
       .result_valid_i  (result_valid),
       .result_i        (result),
@@ -262,6 +265,7 @@ module hwd_snoop_eng_tb;
     retire_idx   = '0;
     line_valid   = '0;
     line         = '0;
+    op_park      = '0;
     if (!rst_n) begin
       req_valid  = 1'b0;
       req        = '0;
@@ -385,6 +389,7 @@ module hwd_snoop_eng_tb;
   h2d_req_t                   fire_req_v;
   bit          [NumBanks-1:0] fire_op;
   snp_op_t                    fire_op_v    [NumBanks];
+  bit          [NumBanks-1:0] fire_park;
   bit          [NumBanks-1:0] fire_result;
   snp_result_t                fire_result_v[NumBanks];
   int                         fire_result_s[NumBanks];
@@ -399,6 +404,7 @@ module hwd_snoop_eng_tb;
   task automatic sample_outputs();
     fire_req    = 0;
     fire_op     = '0;
+    fire_park   = '0;
     fire_result = '0;
     fire_rsp    = 0;
     fire_data   = 0;
@@ -431,9 +437,18 @@ module hwd_snoop_eng_tb;
         fail($sformatf("bank %0d presents slot %0d with snoop data line %0d", b, op[b].slot,
                        op[b].sdb_idx));
 
+    // The bank takes a snoop with the park flag when the slice finds its
+    // owning tracker. The flag goes with the handshake, so it is set here.
+    for (int b = 0; b < NumBanks; b++) begin
+      int w = waiting_snoop(b, op[b]);
+      op_park[b] = op_valid[b] && op_ready[b] && w >= 0 &&
+          plan_first[snoops[w].msg.uqid] == OutParkNow;
+    end
+
     fire_req   = req_valid && req_ready;
     fire_req_v = req;
     for (int b = 0; b < NumBanks; b++) begin
+      fire_park[b]        = op_park[b];
       fire_op[b]          = op_valid[b] && op_ready[b];
       fire_op_v[b]        = op[b];
       fire_result[b]      = result_valid[b];
@@ -509,13 +524,8 @@ module hwd_snoop_eng_tb;
     for (int b = 0; b < NumBanks; b++) begin
       if (fire_op[b]) begin
         snp_op_t  o = fire_op_v[b];
-        int       s = -1;
+        int       s = waiting_snoop(b, o);
         t2_item_t t;
-        foreach (snoops[k])
-        if (!snoops[k].done && !snoops[k].in_pipe && !snoops[k].has_result && !snoops[k].parked &&
-              snoops[k].bank == b && snoops[k].msg.addr == o.addr &&
-              snoops[k].msg.opcode == o.opcode && s < 0)
-          s = k;
         if (s < 0) begin
           bit again = 0;
           foreach (snoops[k])
@@ -548,12 +558,15 @@ module hwd_snoop_eng_tb;
               o.sdb_idx
           );
         snoops[s].presented = 1;
-        snoops[s].in_pipe   = 1;
-        t.due               = cycle + T2Distance - 1;
-        t.bank              = b;
-        t.snoop             = s;
-        t.op                = o;
-        t2_queue.push_back(t);
+        if (fire_park[b]) park_snoop(s);
+        else begin
+          snoops[s].in_pipe = 1;
+          t.due             = cycle + T2Distance - 1;
+          t.bank            = b;
+          t.snoop           = s;
+          t.op              = o;
+          t2_queue.push_back(t);
+        end
         progress = 1;
       end
     end
@@ -564,13 +577,7 @@ module hwd_snoop_eng_tb;
         int          s = fire_result_s[b];
         snoops[s].in_pipe = 0;
         if (r.park) begin
-          answer_item_t a;
-          snoops[s].parked = 1;
-          snoops[s].trk    = r.trk;
-          a.due            = cycle + 1 + $urandom_range(answer_delay_max);
-          a.snoop          = s;
-          answer_queue.push_back(a);
-          if (verbose) $display("[%0d] bank %0d parks uqid %0d", cycle, b, snoops[s].msg.uqid);
+          park_snoop(s);
         end else begin
           snoops[s].has_result  = 1;
           snoops[s].result_at   = cycle;
@@ -673,6 +680,26 @@ module hwd_snoop_eng_tb;
 
     if (progress) last_progress = cycle;
   endtask
+
+  // the oldest snoop of the bank that matches a presented op
+  function automatic int waiting_snoop(int b, snp_op_t o);
+    foreach (snoops[k])
+      if (!snoops[k].done && !snoops[k].in_pipe && !snoops[k].has_result && !snoops[k].parked &&
+          snoops[k].bank == b && snoops[k].msg.addr == o.addr && snoops[k].msg.opcode == o.opcode)
+        return k;
+    return -1;
+  endfunction
+
+  // a parked snoop waits for the completion of its tracker
+  function automatic void park_snoop(int s);
+    answer_item_t a;
+    snoops[s].parked = 1;
+    snoops[s].trk    = plan_trk[snoops[s].msg.uqid];
+    a.due            = cycle + 1 + $urandom_range(answer_delay_max);
+    a.snoop          = s;
+    answer_queue.push_back(a);
+    if (verbose) $display("[%0d] bank %0d parks uqid %0d", cycle, snoops[s].bank, snoops[s].msg.uqid);
+  endfunction
 
   function automatic void finish_snoop(int s);
     snoops[s].done = 1;
@@ -846,7 +873,8 @@ module hwd_snoop_eng_tb;
     // parked snoops answered with data in falling slot order
     hold_answer = 1'b1;
     for (int n = 0; n < 16; n++)
-      snoop(h2d_req_op_e'(n % 3), addr_in(n % NumBanks, 1100 + n), OutPark, OutCache, n);
+      snoop(h2d_req_op_e'(n % 3), addr_in(n % NumBanks, 1100 + n), (n % 2) ? OutPark : OutParkNow,
+            OutCache, n);
     tick(100);
     if (count_parked() != 16) fail($sformatf("%0d of 16 snoops parked", count_parked()));
     answer_queue.sort() with (-snoops[item.snoop].slot);
@@ -861,7 +889,8 @@ module hwd_snoop_eng_tb;
     for (int n = 0; n < 160; n++) begin
       int b = $urandom_range(NumBanks - 1);
       if (chance(25))
-        snoop(h2d_req_op_e'($urandom_range(2)), addr_in(b, 1200 + n), OutPark, OutCache, n % 64);
+        snoop(h2d_req_op_e'($urandom_range(2)), addr_in(b, 1200 + n),
+              chance(50) ? OutPark : OutParkNow, OutCache, n % 64);
       else snoop(h2d_req_op_e'($urandom_range(2)), addr_in(b, 1200 + n), OutCache);
       if (chance(30)) tick();
     end
@@ -875,7 +904,8 @@ module hwd_snoop_eng_tb;
   task automatic test_park8();
     int early;
     hold_answer = 1'b1;
-    for (int n = 0; n < 8; n++) snoop(SnpData, addr_in(n % 2, 200 + n), OutPark, OutCache, n);
+    for (int n = 0; n < 8; n++)
+      snoop(SnpData, addr_in(n % 2, 200 + n), (n < 4) ? OutPark : OutParkNow, OutCache, n);
     tick(60);
     for (int n = 0; n < 16; n++) snoop(SnpInv, addr_in(n % NumBanks, 300 + n), OutCache);
     tick(300);
@@ -888,12 +918,13 @@ module hwd_snoop_eng_tb;
     wait_all();
   endtask
 
-  // 32 parked snoops, each answered by a later result for its slot
+  // 32 parked snoops, at T2 or at presentation, each answered by a later
+  // result for its slot
   task automatic test_park_answer();
     hold_answer = 1'b1;
     for (int n = 0; n < NumSnpSlots; n++)
-      snoop(h2d_req_op_e'(n % 3), addr_in(n % NumBanks, 1500 + n), OutPark,
-            (n % 2) ? OutCache : OutNone, n);
+      snoop(h2d_req_op_e'(n % 3), addr_in(n % NumBanks, 1500 + n),
+            (n % 4 < 2) ? OutPark : OutParkNow, (n % 2) ? OutCache : OutNone, n);
     tick(200);
     if (live != NumSnpSlots) fail($sformatf("%0d snoops live, expected 32", live));
     if (count_parked() != NumSnpSlots)
@@ -1019,8 +1050,8 @@ module hwd_snoop_eng_tb;
     for (int n = 0; n < 300; n++) begin
       int b = $urandom_range(NumBanks - 1);
       if (chance(15))
-        snoop(h2d_req_op_e'($urandom_range(2)), addr_in(b, 700 + n), OutPark,
-              chance(50) ? OutCache : OutNone, n % 32);
+        snoop(h2d_req_op_e'($urandom_range(2)), addr_in(b, 700 + n),
+              chance(50) ? OutPark : OutParkNow, chance(50) ? OutCache : OutNone, n % 32);
       else
         snoop(h2d_req_op_e'($urandom_range(2)), addr_in(b, 700 + n), rand_outcome(), OutNone, -1,
               n % NumVictims);

@@ -40,6 +40,11 @@ module hwd_trk_slice_tb;
   trk_status_t                                       status;
   logic                                              park_valid;
   trk_park_t                                         park;
+  line_addr_t                                        probe_addr;
+  logic                                              probe_hit;
+  trk_idx_t                                          probe_idx;
+  logic                                              dpark_valid;
+  trk_park_t                                         dpark;
   logic                                              retire_valid;
   trk_idx_t                                          retire_idx;
   logic                                              req_valid;
@@ -89,6 +94,11 @@ module hwd_trk_slice_tb;
       .status_o            (status),
       .park_valid_i        (park_valid),
       .park_i              (park),
+      .probe_addr_i        (probe_addr),
+      .probe_hit_o         (probe_hit),
+      .probe_idx_o         (probe_idx),
+      .dpark_valid_i       (dpark_valid),
+      .dpark_i             (dpark),
       .retire_valid_i      (retire_valid),
       .retire_idx_i        (retire_idx),
       .d2h_req_valid_o     (req_valid),
@@ -236,6 +246,12 @@ module hwd_trk_slice_tb;
   vic_idx_t                   release_next;
   bit                         park_req;
   trk_park_t                  park_next;
+  bit                         dpark_req;
+  trk_park_t                  dpark_next;
+  bit                         probe_override;
+  line_addr_t                 probe_next;
+  bit                         eligible_q         [TrkPerBank];
+  int                         probe_hits;
   bit                         query_override;
   trk_idx_t                   query_next;
 
@@ -361,6 +377,8 @@ module hwd_trk_slice_tb;
     retire_idx        = '0;
     park_valid        = 1'b0;
     park              = '0;
+    dpark_valid       = 1'b0;
+    dpark             = '0;
     vb_release_valid  = 1'b0;
     vb_release_idx    = '0;
     fill_done_valid   = '0;
@@ -397,6 +415,19 @@ module hwd_trk_slice_tb;
       park_valid = 1'b1;
       park       = park_next;
       park_req   = 1'b0;
+    end
+    if (dpark_req) begin
+      dpark_valid = 1'b1;
+      dpark       = dpark_next;
+      dpark_req   = 1'b0;
+    end
+
+    // snoop address compare, mostly on the line of a live tracker
+    probe_addr = pick_addr($urandom_range(255));
+    if (probe_override) probe_addr = probe_next;
+    else if (chance(60)) begin
+      int t = $urandom_range(TrkPerBank - 1);
+      if (model[t].live) probe_addr = model[t].a.addr;
     end
 
     // T2 of accepted ops
@@ -480,6 +511,8 @@ module hwd_trk_slice_tb;
   vic_idx_t                       fire_release_v;
   bit                             fire_park;
   trk_park_t                      fire_park_v;
+  bit                             fire_dpark;
+  trk_park_t                      fire_dpark_v;
   bit                             fire_retire;
   trk_idx_t                       fire_retire_v;
   bit                             fire_replay;
@@ -508,6 +541,7 @@ module hwd_trk_slice_tb;
     fire_alloc   = 0;
     fire_release = 0;
     fire_park    = 0;
+    fire_dpark   = 0;
     fire_retire  = 0;
     fire_replay  = 0;
     status_check = 0;
@@ -552,6 +586,8 @@ module hwd_trk_slice_tb;
     fire_release_v = vb_release_idx;
     fire_park      = park_valid;
     fire_park_v    = park;
+    fire_dpark     = dpark_valid;
+    fire_dpark_v   = dpark;
     fire_retire    = retire_valid;
     fire_retire_v  = retire_idx;
     fire_replay    = replay_valid;
@@ -624,6 +660,7 @@ module hwd_trk_slice_tb;
     if (op_valid) check_op_offer(op);
     for (int p = 0; p < NumPorts; p++) if (resend_valid[p]) check_resend_offer(p, resend);
     check_inrange();
+    check_probe();
 
     // error outputs
     for (int k = 0; k < ErrPerSlice; k++) if (err[k].valid) check_err(k, err[k]);
@@ -790,6 +827,56 @@ module hwd_trk_slice_tb;
     end
   endfunction
 
+  function automatic void record_park(trk_park_t k);
+    int i = k.idx;
+    if (!model[i].live || model[i].parked)
+      fail($sformatf("testbench parked on tracker %0d that is free or parked", i));
+    model[i].parked     = 1'b1;
+    model[i].park_cycle = cycle;
+    model[i].snp_slot   = k.slot;
+    model[i].snp_op     = k.opcode;
+  endfunction
+
+  // ===========================================================================
+  // Snoop address compare
+  // ===========================================================================
+
+  // A hit names a tracker of the line that owns it, installs, has no snoop
+  // parked and no op between A and T2. A tracker ended by GO-I and an owned
+  // replay may go either way. A tracker that has been eligible for a cycle
+  // must be found, unless its op is granted or a snoop parks on it in this
+  // cycle.
+  function automatic bit probe_may(int i);
+    trk_model_t m = model[i];
+    return m.live && m.a.addr == probe_addr && (m.got_go || m.owned_replay) && installs(i) &&
+        !m.parked && !m.op_taken;
+  endfunction
+
+  function automatic bit probe_eligible(int i);
+    trk_model_t m = model[i];
+    return m.live && m.got_go && !m.go_err && installs(i) && !m.parked && !m.op_taken;
+  endfunction
+
+  function automatic void check_probe();
+    int must = -1;
+    for (int i = 0; i < TrkPerBank; i++) begin
+      bit e = probe_eligible(i);
+      bit busy = (fire_op && fire_op_v.idx == trk_idx_t'(i)) ||
+          (park_valid && park.idx == trk_idx_t'(i)) || (dpark_valid && dpark.idx == trk_idx_t'(i));
+      if (e && eligible_q[i] && !busy && model[i].a.addr == probe_addr) must = i;
+      eligible_q[i] = e;
+    end
+    if (probe_hit) begin
+      if (!probe_may(probe_idx))
+        fail($sformatf("probe of %h hit tracker %0d (live %0d go %0d owned replay %0d parked %0d op %0d)",
+                       probe_addr, probe_idx, model[probe_idx].live, model[probe_idx].got_go,
+                       model[probe_idx].owned_replay, model[probe_idx].parked,
+                       model[probe_idx].op_taken));
+      else probe_hits++;
+    end else if (must >= 0)
+      fail($sformatf("probe of %h missed tracker %0d that owns the line", probe_addr, must));
+  endfunction
+
   function automatic void check_err(int src, err_evt_t e);
     err_seen++;
     for (int j = 0; j < err_expected.size(); j++) begin
@@ -856,15 +943,8 @@ module hwd_trk_slice_tb;
       end
     end
 
-    if (fire_park) begin
-      int i = fire_park_v.idx;
-      if (!model[i].live || model[i].parked)
-        fail($sformatf("testbench parked on tracker %0d that is free or parked", i));
-      model[i].parked     = 1'b1;
-      model[i].park_cycle = cycle;
-      model[i].snp_slot   = fire_park_v.slot;
-      model[i].snp_op     = fire_park_v.opcode;
-    end
+    if (fire_park) record_park(fire_park_v);
+    if (fire_dpark) record_park(fire_dpark_v);
 
     if (fire_req) begin
       int i = fire_req_v.cqid[TrkIdxW-1:0];
@@ -1117,7 +1197,9 @@ module hwd_trk_slice_tb;
     commit_due.delete();
     err_expected.delete();
     for (int k = 0; k < CommitDepth; k++) commit_owner[k] = -1;
+    for (int i = 0; i < TrkPerBank; i++) eligible_q[i] = 1'b0;
     alloc_req          = 1'b0;
+    dpark_req          = 1'b0;
     release_req        = 1'b0;
     release_with_alloc = 1'b0;
     park_req           = 1'b0;
@@ -2042,6 +2124,112 @@ module hwd_trk_slice_tb;
     wait_quiet(8000);
   endtask
 
+  // a snoop presented to the bank finds the owning tracker and parks at once
+  task automatic expect_probe(line_addr_t addr, int idx, string what);
+    probe_override = 1'b1;
+    probe_next     = addr;
+    tick();
+    if (idx < 0 && probe_hit)
+      fail($sformatf("probe %s hit tracker %0d, expected a miss", what, probe_idx));
+    else if (idx >= 0 && (!probe_hit || probe_idx != trk_idx_t'(idx)))
+      fail($sformatf("probe %s gave hit %0d tracker %0d, expected tracker %0d", what, probe_hit,
+                     probe_idx, idx));
+  endtask
+
+  task automatic direct_park(int idx, int slot, h2d_req_op_e opcode);
+    dpark_next.idx    = trk_idx_t'(idx);
+    dpark_next.slot   = snp_slot_t'(slot);
+    dpark_next.opcode = opcode;
+    dpark_req         = 1'b1;
+    tick();
+  endtask
+
+  task automatic test_park_direct();
+    int r;
+    int w;
+    int o;
+    int c;
+    int head;
+    int tail;
+    int answers = parked_answers;
+    line_addr_t la = pick_addr(120);
+    op_hold = 1'b1;
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, la, 0, 80, r);
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, la + 4, 1, 81, w);
+    do_alloc(D2hRdOwn, 0, 1, 0, -1, 0, 0, la + 8, 2, 82, o);
+    do_alloc(D2hRdCurr, 0, 0, 0, -1, 0, 0, la + 12, 3, 83, c);
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, la + 16, 0, 84, head);
+    do_alloc(D2hRdShared, 0, 1, 1, head, 0, 0, la + 16, 1, 85, tail);
+    wait_issued(r);
+    wait_issued(w);
+    wait_issued(o);
+    wait_issued(c);
+    wait_issued(head);
+
+    // no GO, no owner
+    expect_probe(la, -1, "of a read before GO");
+    expect_probe(la + 4, -1, "of a write before GO");
+    expect_probe(la + 16, -1, "of a chain before its head's GO");
+
+    send_go(r, MesiS);
+    send_go(w, MesiE);
+    send_go(o, MesiM);
+    send_go(head, MesiM);
+    send_half(c, 0);
+    tick(8);
+    expect_probe(la, r, "of a read after GO-S");
+    expect_probe(la + 4, w, "of a write after GO-E");
+    expect_probe(la + 8, o, "of an ownership read after GO-M");
+    expect_probe(la + 12, -1, "of a RdCurr tracker");
+    expect_probe(la + 16, head, "of a chain head after GO");
+    expect_probe(la + 20, -1, "of an idle line");
+
+    // parked trackers are found no more, and keep the record to T2
+    direct_park(r, 7, SnpData);
+    expect_probe(la, -1, "of a read with a parked snoop");
+    direct_park(w, 8, SnpInv);
+    direct_park(head, 9, SnpCur);
+    expect_probe(la + 4, -1, "of a write with a parked snoop");
+    expect_probe(la + 16, -1, "of a chain head with a parked snoop");
+    expect_park(r, 1, 7, SnpData);
+    expect_park(w, 1, 8, SnpInv);
+    expect_park(head, 1, 9, SnpCur);
+    query_override = 1'b0;
+
+    // a completion held at the arbiter still owns the line
+    send_half(r, 0);
+    send_half(w, 1);
+    send_half(o, 0);
+    send_half(head, 1);
+    send_half(r, 1);
+    send_half(w, 0);
+    send_half(o, 1);
+    send_half(head, 0);
+    send_half(c, 1);
+    tick(40);
+    expect_probe(la + 8, o, "of an ownership read whose completion waits");
+    probe_override = 1'b0;
+    op_hold = 1'b0;
+    wait_free(r);
+    wait_free(w);
+    wait_free(o);
+    wait_free(head);
+    if (parked_answers != answers + 3)
+      fail($sformatf("%0d directly parked snoops read at T2, expected 3", parked_answers - answers));
+
+    // the successor replays and owns the line after its own GO
+    wait_issued(tail);
+    expect_probe(la + 16, -1, "of a replayed successor before its GO");
+    send_go(tail, MesiS);
+    tick(8);
+    expect_probe(la + 16, tail, "of a replayed successor after its GO");
+    probe_override = 1'b0;
+    send_half(tail, 0);
+    send_half(tail, 1);
+    wait_quiet();
+    if (probe_hits == 0) fail("no probe hit was checked");
+  endtask
+
   // one D2H request, one GO and two halves per cycle
   task automatic test_rate();
     int     idx   [$];
@@ -2179,6 +2367,9 @@ module hwd_trk_slice_tb;
     release_with_alloc = 0;
     release_req        = 0;
     park_req           = 0;
+    dpark_req          = 0;
+    probe_override     = 0;
+    probe_hits         = 0;
     query_override     = 0;
     flush              = '0;
     for (int i = 0; i < TrkPerBank; i++) begin
@@ -2206,6 +2397,7 @@ module hwd_trk_slice_tb;
       "own_read":     test_own_read();
       "park_status":  test_park_status();
       "write_go_i":   test_write_go_i();
+      "park_direct":  test_park_direct();
       "inrange":      test_inrange();
       "rate":         test_rate();
       "reset":        test_reset();
