@@ -1326,8 +1326,21 @@ module hwd_trk_slice_tb;
     tick(8);
   endtask
 
+  // Snoops park only on a tracker that owns its line, so wait for its GO.
+  task automatic wait_owned(int idx, int limit = 200);
+    int n = 0;
+    while (!(model[idx].got_go || model[idx].owned_replay)) begin
+      tick();
+      if (++n > limit) begin
+        fail($sformatf("tracker %0d never got its GO", idx));
+        return;
+      end
+    end
+  endtask
+
   // a snoop parks on a tracker at T2
   task automatic park_snoop(int idx, int slot, h2d_req_op_e opcode);
+    wait_owned(idx);
     park_next.idx    = trk_idx_t'(idx);
     park_next.slot   = snp_slot_t'(slot);
     park_next.opcode = opcode;
@@ -2137,6 +2150,7 @@ module hwd_trk_slice_tb;
   endtask
 
   task automatic direct_park(int idx, int slot, h2d_req_op_e opcode);
+    wait_owned(idx);
     dpark_next.idx    = trk_idx_t'(idx);
     dpark_next.slot   = snp_slot_t'(slot);
     dpark_next.opcode = opcode;
