@@ -531,12 +531,14 @@ module hwd_snoop_eng_tb;
           foreach (snoops[k])
             if (!snoops[k].done && snoops[k].parked && snoops[k].msg.addr == o.addr) again = 1;
           if (again) fail($sformatf("bank %0d presented parked snoop to %h again", b, o.addr));
-          else fail($sformatf("bank %0d presented a snoop that is not waiting (addr %h)", b, o.addr));
+          else fail($sformatf("bank %0d presented a snoop that is not waiting (addr %h)", b,
+                              o.addr));
           continue;
         end
         if (o.addr[BankW-1:0] != b)
           fail($sformatf("bank %0d presented a snoop of bank %0d", b, o.addr[BankW-1:0]));
-        if (snoops[s].presented) fail($sformatf("snoop uqid %0d presented twice", snoops[s].msg.uqid));
+        if (snoops[s].presented)
+          fail($sformatf("snoop uqid %0d presented twice", snoops[s].msg.uqid));
 
         // arrival order within the bank
         if (bank_order[b].size() == 0 || bank_order[b][0] != s)
@@ -698,7 +700,8 @@ module hwd_snoop_eng_tb;
     a.due            = cycle + 1 + $urandom_range(answer_delay_max);
     a.snoop          = s;
     answer_queue.push_back(a);
-    if (verbose) $display("[%0d] bank %0d parks uqid %0d", cycle, snoops[s].bank, snoops[s].msg.uqid);
+    if (verbose)
+      $display("[%0d] bank %0d parks uqid %0d", cycle, snoops[s].bank, snoops[s].msg.uqid);
   endfunction
 
   function automatic void finish_snoop(int s);
@@ -844,7 +847,8 @@ module hwd_snoop_eng_tb;
     data_ready_pct = 0;
     for (int n = 0; n < NumSnpSlots; n++) snoop(SnpInv, addr_in(n % NumBanks, n), OutCache);
     tick(150);
-    if (live != NumSnpSlots) fail($sformatf("%0d snoops accepted with data held back, expected 32", live));
+    if (live != NumSnpSlots)
+      fail($sformatf("%0d snoops accepted with data held back, expected 32", live));
     if (count_results() != NumSnpSlots)
       fail($sformatf("%0d of 32 snoops decided with D2H Data held back", count_results()));
     data_ready_pct = 100;
@@ -913,7 +917,8 @@ module hwd_snoop_eng_tb;
     if (early != 16) fail($sformatf("%0d of 16 snoops behind parked ones answered", early));
     if (count_parked() != 8) fail($sformatf("%0d of 8 snoops parked", count_parked()));
     foreach (snoops[k])
-      if (snoops[k].parked && snoops[k].rsp_sent) fail("parked snoop answered before its completion");
+      if (snoops[k].parked && snoops[k].rsp_sent)
+        fail("parked snoop answered before its completion");
     hold_answer = 1'b0;
     wait_all();
   endtask

@@ -726,7 +726,8 @@ module hwd_trk_slice_tb;
     int hit = -1;
     int owner = commit_owner[r.commit_idx];
     for (int i = 0; i < TrkPerBank; i++)
-    if (model[i].live && model[i].a.write && model[i].a.port == p && model[i].a.buf_idx == r.buf_idx)
+    if (model[i].live && model[i].a.write && model[i].a.port == p &&
+        model[i].a.buf_idx == r.buf_idx)
       hit = i;
     if (hit < 0) begin
       fail($sformatf("resend for port %0d line %0d names no live write tracker", p, r.buf_idx));
@@ -750,8 +751,8 @@ module hwd_trk_slice_tb;
         fail($sformatf("resend for tracker %0d while %0d resends hold the commit buffer", hit,
                        outstanding_resends()));
       if (!model[hit].parked && unparked_lines() >= UnparkedLines)
-        fail($sformatf("resend for tracker %0d while trackers without a parked snoop hold %0d lines",
-                       hit, unparked_lines()));
+        fail($sformatf("resend for tracker %0d while unparked trackers hold %0d lines", hit,
+                       unparked_lines()));
       if (model[hit].parked && !r.urgent && cycle > model[hit].park_cycle + 1)
         fail($sformatf("resend for tracker %0d with a parked snoop not urgent", hit));
       model[hit].resend_seen = 1'b1;
@@ -823,7 +824,8 @@ module hwd_trk_slice_tb;
     end else if (flush_age > FlushHold && cycle - last_may_cycle > RetireGrace) begin
       flag_low_checks++;
       if (inrange)
-        fail($sformatf("inrange_live_o high with no tracker in range (flush cycle %0d)", flush_age));
+        fail($sformatf("inrange_live_o high with no tracker in range (flush cycle %0d)",
+                       flush_age));
     end
   endfunction
 
@@ -868,7 +870,7 @@ module hwd_trk_slice_tb;
     end
     if (probe_hit) begin
       if (!probe_may(probe_idx))
-        fail($sformatf("probe of %h hit tracker %0d (live %0d go %0d owned replay %0d parked %0d op %0d)",
+        fail($sformatf("probe of %h hit tracker %0d (live %0d go %0d replay %0d park %0d op %0d)",
                        probe_addr, probe_idx, model[probe_idx].live, model[probe_idx].got_go,
                        model[probe_idx].owned_replay, model[probe_idx].parked,
                        model[probe_idx].op_taken));
@@ -1084,7 +1086,7 @@ module hwd_trk_slice_tb;
                          status_v.parked, model[i].parked));
         else if (model[i].parked && (status_v.snp_slot != model[i].snp_slot ||
                                      status_v.snp_op != model[i].snp_op))
-          fail($sformatf("status of completing tracker %0d names snoop slot %0d op %0d, expected slot %0d op %0d",
+          fail($sformatf("status of tracker %0d names slot %0d op %0d, expected slot %0d op %0d",
                          i, status_v.snp_slot, status_v.snp_op, model[i].snp_slot,
                          model[i].snp_op));
         else if (model[i].parked) parked_answers++;
@@ -1921,9 +1923,10 @@ module hwd_trk_slice_tb;
     n = 0;
     while (resend_log.size() < CommitDepth + 2 && n++ < 600) tick();
     if (resend_log.size() < CommitDepth + 2)
-      fail($sformatf("%0d resends after the lines freed, expected 2", resend_log.size() - CommitDepth));
+      fail($sformatf("%0d resends after the lines freed, expected 2",
+                     resend_log.size() - CommitDepth));
     else if (resend_log[CommitDepth] != p || resend_log[CommitDepth+1] != q)
-      fail($sformatf("resends after the lines freed went to %0d then %0d, expected parked %0d first",
+      fail($sformatf("resends after the lines freed went to %0d, %0d, expected parked %0d first",
                      resend_log[CommitDepth], resend_log[CommitDepth+1], p));
     wait_quiet();
 
@@ -2229,7 +2232,8 @@ module hwd_trk_slice_tb;
     wait_free(o);
     wait_free(head);
     if (parked_answers != answers + 3)
-      fail($sformatf("%0d directly parked snoops read at T2, expected 3", parked_answers - answers));
+      fail($sformatf("%0d directly parked snoops read at T2, expected 3",
+                     parked_answers - answers));
 
     // the successor replays and owns the line after its own GO
     wait_issued(tail);
