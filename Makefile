@@ -44,12 +44,19 @@ elab:
 # Simulation
 # -----------------------------------------------------------------------------
 
+# The top-level and unit testbenches build and run side by side, each with
+# its own summary, which is printed once both have finished.
 test:
-	@set -o pipefail; mkdir -p $(BUILD); top=0; unit=0; \
-	bash dv/run_tests.sh $(BUILD)/test | tee $(BUILD)/test.summary || top=1; \
-	bash dv/unit/run_unit.sh $(BUILD)/unit | tee $(BUILD)/unit.summary || unit=1; \
-	tail -n 1 $(BUILD)/test.summary $(BUILD)/unit.summary | \
-	  awk '/passed,/ { p += $$1; f += $$3 } END { printf "%d passed, %d failed\n", p, f }'; \
+	@mkdir -p $(BUILD); start=$$(date +%s); \
+	HWD_TEST_JOBS=$(JOBS) bash dv/run_tests.sh $(BUILD)/test > $(BUILD)/test.summary 2>&1 & \
+	top_pid=$$!; \
+	bash dv/unit/run_unit.sh $(BUILD)/unit > $(BUILD)/unit.summary 2>&1 & \
+	unit_pid=$$!; \
+	wait $$top_pid; top=$$?; wait $$unit_pid; unit=$$?; \
+	cat $(BUILD)/test.summary $(BUILD)/unit.summary; \
+	tail -q -n 1 $(BUILD)/test.summary $(BUILD)/unit.summary | \
+	  awk '/passed,/ { p += $$1; f += $$3; n++ } END { if (n != 2) f++; printf "%d passed, %d failed\n", p, f }'; \
+	echo "make test took $$(( $$(date +%s) - start )) s"; \
 	[ $$top -eq 0 ] && [ $$unit -eq 0 ]
 
 # -----------------------------------------------------------------------------

@@ -6,15 +6,28 @@
 set -u
 
 build="${1:-build/test}"
+shift $(( $# > 0 ? 1 : 0 ))
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 export HWD_ROOT="${HWD_ROOT:-$root}"
 list="$root/dv/tests/tests.txt"
 known="$root/dv/tests/known_issues.txt"
-jobs="$(nproc 2>/dev/null || echo 2)"
-timeout_s="${HWD_TEST_TIMEOUT:-600}"
+jobs="${HWD_TEST_JOBS:-$(nproc 2>/dev/null || echo 2)}"
+build_jobs="${HWD_BUILD_JOBS:-$jobs}"
+
+# The model is compiled without optimization. Its C++ build dominates the run,
+# and at -O2 the compile takes about twelve times as long while the tests run
+# only about seven times faster.
+opt="${HWD_TEST_OPT:--O0}"
+
+# The testbench ends a hang on its stall watchdog (20,000 cycles without
+# progress) or its cycle limit (30,000 cycles by default), either within about
+# 90 s of processor time at -O0. The wall-clock limit is a last resort for a
+# simulator that stops advancing, and it counts as a failure.
+timeout_s="${HWD_TEST_TIMEOUT:-300}"
 
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
+start_s="$(date +%s)"
 
 # -----------------------------------------------------------------------------
 # Build
@@ -27,10 +40,10 @@ if ! command -v verilator > /dev/null; then
 fi
 
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --top-module hwd_tb_top -Mdir "$build/obj" -o Vhwd_tb -j "$jobs" \
-    -CFLAGS -O2 --output-split 20000 --output-split-cfuncs 2000 \
+    --top-module hwd_tb_top -Mdir "$build/obj" -o Vhwd_tb -j "$build_jobs" \
+    -CFLAGS "$opt" --output-split 20000 --output-split-cfuncs 2000 \
     --x-assign unique --x-initial unique \
-    -f "$root/rtl/macros.f" -f "$root/rtl/hwd_dcoh.f" \
+    -f "$HWD_ROOT/rtl/macros.f" -f "$HWD_ROOT/rtl/hwd_dcoh.f" \
     +incdir+"$root/dv/tb" \
     "$root/dv/tb/hwd_tb_pkg.sv" \
     "$root/dv/tb/hwd_tb_axi.sv" \
@@ -42,37 +55,101 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   echo "0 passed, 1 failed"
   exit 1
 fi
+echo "testbench built in $(( $(date +%s) - start_s )) s"
+
+# -----------------------------------------------------------------------------
+# Test list
+# -----------------------------------------------------------------------------
+
+# Further arguments select tests of the list by name.
+names=()
+seeds=()
+extra=()
+while read -r name seed args; do
+  case "$name" in ''|\#*) continue ;; esac
+  if [ $# -gt 0 ] && [[ " $* " != *" $name "* ]]; then
+    continue
+  fi
+  names+=("$name")
+  seeds+=("$seed")
+  extra+=("${args:-}")
+done < "$list"
+
+if [ "${#names[@]}" -eq 0 ]; then
+  echo "no test selected"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 # -----------------------------------------------------------------------------
 # Run
+# -----------------------------------------------------------------------------
+
+# Each test writes its log and then one result line, so a test that is still
+# running or was killed has no result file.
+run_one() {
+  local i=$1 name=${names[$1]} seed=${seeds[$1]} args=${extra[$1]}
+  local log="$build/$name.$seed.log"
+  local result="$build/result.$i"
+  local t0 rc reason
+  t0="$(date +%s)"
+  # shellcheck disable=SC2086
+  timeout "$timeout_s" "$build/obj/Vhwd_tb" +TEST="$name" +SEED="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 $args > "$log" 2>&1
+  rc=$?
+  if [ "$rc" -eq 0 ] && grep -qx "PASS $name" "$log" && ! grep -qE "%Error|%Fatal|^FAIL " "$log"; then
+    echo "PASS $(( $(date +%s) - t0 ))" > "$result"
+    return
+  fi
+  reason="$(grep -m1 -E "^FAIL |%Error|REF ERROR|TB ERROR" "$log" || true)"
+  if [ "$rc" -eq 124 ]; then
+    reason="wall-clock limit of $timeout_s s reached${reason:+, $reason}"
+  fi
+  [ -z "$reason" ] && reason="exit code $rc, no PASS line"
+  echo "FAIL $(( $(date +%s) - t0 )) $reason" > "$result"
+}
+
+rm -f "$build"/result.*
+for i in "${!names[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_one "$i" &
+done
+wait
+
+# -----------------------------------------------------------------------------
+# Summary, in list order
 # -----------------------------------------------------------------------------
 
 passed=0
 failed=0
 blocking=0
 
-while read -r name seed args; do
-  case "$name" in ''|\#*) continue ;; esac
-  log="$build/$name.$seed.log"
-  # shellcheck disable=SC2086
-  timeout "$timeout_s" "$build/obj/Vhwd_tb" +TEST="$name" +SEED="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 $args > "$log" 2>&1
-  rc=$?
-  if [ "$rc" -eq 0 ] && grep -qx "PASS $name" "$log" && ! grep -qE "%Error|%Fatal|^FAIL " "$log"; then
+for i in "${!names[@]}"; do
+  name=${names[$i]}
+  seed=${seeds[$i]}
+  if [ -s "$build/result.$i" ]; then
+    read -r verdict secs reason < "$build/result.$i"
+  else
+    verdict=FAIL
+    secs=0
+    reason="no result recorded"
+  fi
+  if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
-    echo "PASS  $name (seed $seed)"
+    echo "PASS  $name (seed $seed, $secs s)"
   else
     failed=$((failed + 1))
-    reason="$(grep -m1 -E "^FAIL |%Error|REF ERROR|TB ERROR" "$log" || true)"
-    [ -z "$reason" ] && reason="exit code $rc, no PASS line"
     if grep -q "^$name " "$known" 2>/dev/null; then
-      echo "FAIL  $name (seed $seed, known issue): $reason"
+      echo "FAIL  $name (seed $seed, $secs s, known issue): $reason"
     else
       blocking=$((blocking + 1))
-      echo "FAIL  $name (seed $seed): $reason"
+      echo "FAIL  $name (seed $seed, $secs s): $reason"
     fi
   fi
-done < "$list"
+done
 
+echo "top-level tests took $(( $(date +%s) - start_s )) s with $jobs jobs"
 echo "$passed passed, $failed failed"
 [ "$blocking" -eq 0 ]

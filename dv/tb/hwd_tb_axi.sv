@@ -97,6 +97,12 @@ module hwd_tb_axi
            wr_count == 0 && rand_bursts == 0 && !ar_valid_o && !aw_valid_o;
   endfunction
 
+  function automatic void report_open();
+    if (!idle())
+      $display("port %0d: %0d reads and %0d writes open, %0d AR, %0d AW, %0d W queued", PortId,
+               rd_count, wr_count, ar_q.size(), aw_q.size(), w_q.size());
+  endfunction
+
   // ===========================================================================
   // Request building
   // ===========================================================================

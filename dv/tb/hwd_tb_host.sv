@@ -144,15 +144,23 @@ module hwd_tb_host
   // ===========================================================================
 
   // Times are the edges on which the block samples a message, so a response
-  // seen on the edge after acceptance counts as one cycle.
+  // seen on the edge after acceptance counts as one cycle. A snoop's budget
+  // starts at its acceptance and moves to every later GO or half of the
+  // request it may wait on, the oldest one of its line that can own the line.
   longint snp_accept_at[longint];
+  longint snp_budget_at[longint];
+  int     snp_trk[longint];
   longint line_msg_at[longint];
   longint snp_rsp_at[longint];
   longint snp_data_at[longint];
+  line_t  snp_fwd_data[longint];
   longint bound_worst;
   longint bound_worst_line;
+  longint bound_worst_accept;
   longint fwd_worst;
+  int     fwd_count;
   int     bound_count;
+  int     bound_waited;
 
   // ===========================================================================
   // Credits
@@ -223,6 +231,25 @@ module hwd_tb_host
     return is_evict(jobs[c].op) && jobs[c].pull_sent && !jobs[c].data_seen;
   endfunction
 
+  // the request a snoop to the line may wait on, -1 when none can own it
+  function automatic int owner_candidate(longint line);
+    if (!line_q.exists(line)) return -1;
+    for (int i = 0; i < line_q[line].size(); i++) begin
+      automatic int c = line_q[line][i];
+      if (jobs[c].op != D2hRdCurr && !is_evict(jobs[c].op)) return c;
+    end
+    return -1;
+  endfunction
+
+  // a GO or half reaching the tracker that an unanswered snoop may wait on
+  function automatic void budget_move(int cqid);
+    longint line = jobs[cqid].line;
+    line_msg_at[line] = cycle + 1;
+    if (snp_trk.exists(line) && snp_trk[line] == cqid && cpu.exists(line) &&
+        cpu[line].snp_sent && !cpu[line].rsp_seen)
+      snp_budget_at[line] = cycle + 1;
+  endfunction
+
   function automatic bit snoop_live(longint line);
     return cpu.exists(line) && cpu[line].need_snoop && cpu[line].snp_sent &&
            !(cpu[line].rsp_seen && (!cpu[line].want_data || cpu[line].data_seen));
@@ -289,24 +316,38 @@ module hwd_tb_host
     held[line] = on;
   endfunction
 
+  // opcode of the latest request of each CQID
+  d2h_req_op_e last_op[int];
+
+  // A script step for a request the host no longer serves would create an
+  // empty job that never closes, so it is refused.
+  function automatic bit script_job(int cqid, string step);
+    if (jobs.exists(cqid)) return 1'b1;
+    tb_error($sformatf("%s scripted for CQID %0d, which has no open request", step, cqid));
+    return 1'b0;
+  endfunction
+
   function automatic void script_grant(int cqid, mesi_e state);
-    grant(cqid, state, 1'b1);
+    if (script_job(cqid, "grant")) grant(cqid, state, 1'b1);
   endfunction
 
   function automatic void script_go(int cqid);
-    jobs[cqid].go_at = cycle;
+    if (script_job(cqid, "GO")) jobs[cqid].go_at = cycle;
   endfunction
 
+  // RdOwnNoData gets no half whatever its GO state, and its job closes with
+  // the GO, so a half scripted for it is dropped.
   function automatic void script_half(int cqid, int half);
-    jobs[cqid].half_at[half] = cycle;
+    if (last_op.exists(cqid) && !has_data(last_op[cqid])) return;
+    if (script_job(cqid, "half")) jobs[cqid].half_at[half] = cycle;
   endfunction
 
   function automatic void script_pull(int cqid);
-    jobs[cqid].pull_at = cycle;
+    if (script_job(cqid, "WritePull")) jobs[cqid].pull_at = cycle;
   endfunction
 
   function automatic void script_cmp(int cqid);
-    jobs[cqid].cmp_at = cycle;
+    if (script_job(cqid, "Cmp")) jobs[cqid].cmp_at = cycle;
   endfunction
 
   function automatic void script_snoop(longint line, h2d_req_op_e op);
@@ -333,10 +374,13 @@ module hwd_tb_host
   endfunction
 
   function automatic void bound_clear();
-    bound_worst      = 0;
-    bound_worst_line = -1;
-    fwd_worst        = 0;
-    bound_count      = 0;
+    bound_worst        = 0;
+    bound_worst_line   = -1;
+    bound_worst_accept = 0;
+    fwd_worst          = 0;
+    fwd_count          = 0;
+    bound_count        = 0;
+    bound_waited       = 0;
   endfunction
 
   function automatic bit cpu_idle(longint line);
@@ -350,6 +394,16 @@ module hwd_tb_host
 
   function automatic bit quiet();
     return jobs.size() == 0 && cpu.size() == 0;
+  endfunction
+
+  function automatic void report_open();
+    foreach (jobs[c])
+      $display("open request: CQID %0d %s line 0x%0h, granted %0b, GO %0b, halves %0b%0b", c,
+               jobs[c].op.name(), jobs[c].line, jobs[c].granted, jobs[c].go_sent,
+               jobs[c].half_sent[1], jobs[c].half_sent[0]);
+    foreach (cpu[line])
+      $display("open host access: line 0x%0h, snoop sent %0b, response %0b, data %0b", line,
+               cpu[line].snp_sent, cpu[line].rsp_seen, cpu[line].data_seen);
   endfunction
 
   // ===========================================================================
@@ -424,6 +478,8 @@ module hwd_tb_host
       uqid_snoop.delete();
       uqid_pull.delete();
       dir.delete();
+      last_op.delete();
+      snp_trk.delete();
       for (int c = 0; c < 3; c++) begin
         d2h_given[c]   = 0;
         d2h_pending[c] = d2h_init_credits;
@@ -474,6 +530,7 @@ module hwd_tb_host
         else d2h_given[ChReq]--;
         d2h_pending[ChReq]++;
         ref_d2h_req(cqid, int'(d2h_req_i.opcode), line, cycle);
+        last_op[cqid] = d2h_req_i.opcode;
         op_count[line * 8 + longint'(d2h_req_i.opcode)] =
           count_op(line, d2h_req_i.opcode) + 1;
         if (jobs.exists(cqid)) begin
@@ -506,6 +563,7 @@ module hwd_tb_host
           end
           jobs[cqid] = j;
           line_q[line].push_back(cqid);
+          foreach (snp_trk[l]) if (snp_trk[l] == cqid) snp_trk[l] = -1;
         end
         progress();
       end
@@ -530,15 +588,15 @@ module hwd_tb_host
           rsp_last[line] = int'(d2h_rsp_i.opcode);
           rsp_count++;
           snp_rsp_at[line] = cycle;
-          begin
-            automatic longint budget = snp_accept_at[line];
-            if (line_msg_at.exists(line) && line_msg_at[line] > budget) budget = line_msg_at[line];
-            if (cycle - budget > bound_worst) begin
-              bound_worst      = cycle - budget;
-              bound_worst_line = line;
-            end
-            bound_count++;
+          if (cycle - snp_budget_at[line] > bound_worst) begin
+            bound_worst      = cycle - snp_budget_at[line];
+            bound_worst_line = line;
           end
+          if (cycle - snp_accept_at[line] > bound_worst_accept)
+            bound_worst_accept = cycle - snp_accept_at[line];
+          if (snp_budget_at[line] > snp_accept_at[line]) bound_waited++;
+          bound_count++;
+          snp_trk.delete(line);
           if (cycle - c.sent_at > snp_rsp_worst) snp_rsp_worst = cycle - c.sent_at;
           if (d2h_rsp_i.opcode inside {RspSHitSE, RspSFwdM}) dir[line] = DirS;
           else if (c.snp_op != SnpCur || d2h_rsp_i.opcode == RspIHitI) dir[line] = DirI;
@@ -565,8 +623,10 @@ module hwd_tb_host
           c.data_seen = 1'b1;
           if (cycle - c.sent_at > snp_data_worst) snp_data_worst = cycle - c.sent_at;
           snp_data_at[line] = cycle;
+          snp_fwd_data[line] = d2h_data_i.data;
           if (c.rsp_seen && cycle - snp_rsp_at[line] > fwd_worst)
             fwd_worst = cycle - snp_rsp_at[line];
+          fwd_count++;
           for (int b = 0; b < LineBytes; b++)
             if (d2h_data_i.be[b]) v[8*b+:8] = d2h_data_i.data[8*b+:8];
           mem[line] = v;
@@ -645,6 +705,8 @@ module hwd_tb_host
             h2d_cred[ChReq]--;
             snp_sent_count++;
             snp_accept_at[line] = cycle + 1;
+            snp_budget_at[line] = cycle + 1;
+            snp_trk[line]       = owner_candidate(line);
             ref_snoop(c.uqid, int'(c.snp_op), line, cycle);
             break;
           end
@@ -673,7 +735,7 @@ module hwd_tb_host
             h2d_rsp_o.uqid   <= '0;
             ref_go(c, int'(j.go_state), dir_get(line), cycle);
             j.go_sent = 1'b1;
-            line_msg_at[line] = cycle + 1;
+            budget_move(c);
             sent = 1'b1;
           end else if (is_evict(j.op) && !j.pull_sent && j.pull_at <= cycle &&
                        !snoop_live(line)) begin
@@ -736,7 +798,7 @@ module hwd_tb_host
             h2d_data_o[lane].half      <= h[0];
             h2d_data_o[lane].data      <= j.snap[HalfW*h+:HalfW];
             j.half_sent[h] = 1'b1;
-            line_msg_at[line] = cycle + 1;
+            budget_move(c);
             progress();
           end
           jobs[c] = j;

@@ -2,10 +2,11 @@
 // hwd_tb_tests_race.svh : top-level test programs, races and snoop bound
 // =============================================================================
 
-  localparam int RaceSnpBound   = 40;
-  localparam int RaceFwdBound   = 8;
-  localparam int RaceRoundLines = 12;
-  localparam int RaceParkLines  = 8;
+  localparam int RaceSnpBound     = 40;
+  localparam int RaceFwdBound     = 8;
+  localparam int RaceRoundLines   = 12;
+  localparam int RaceParkLines    = 8;
+  localparam int RaceReplayDelays = 3;
 
   // ===========================================================================
   // Read capture
@@ -111,10 +112,15 @@
   endfunction
 
   function automatic void race_bound_report(string what);
-    $display("%s: %0d responses, worst %0d cycles from its budget start (line 0x%0h)",
-             what, u_host.bound_count, u_host.bound_worst, u_host.bound_worst_line);
-    $display("%s: worst forwarded data %0d cycles after its response", what,
-             u_host.fwd_worst);
+    $display("%s: %0d responses, %0d of them timed from a GO or half after the snoop",
+             what, u_host.bound_count, u_host.bound_waited);
+    $display("%s: worst response %0d cycles from its budget start (line 0x%0h)", what,
+             u_host.bound_worst, u_host.bound_worst_line);
+    $display("%s: worst response %0d cycles from acceptance", what, u_host.bound_worst_accept);
+    $display("%s: worst forwarded data %0d cycles after its response, %0d data lines", what,
+             u_host.fwd_worst, u_host.fwd_count);
+    check(u_host.bound_count > 0, $sformatf("%s: no snoop response was measured", what));
+    check(u_host.fwd_count > 0, $sformatf("%s: no forwarded data was measured", what));
     check(u_host.bound_worst <= RaceSnpBound,
           $sformatf("%s: snoop response after %0d cycles, bound %0d", what, u_host.bound_worst,
                     RaceSnpBound));
@@ -760,8 +766,10 @@
     race_wait_snoop(fast, "snoop on the second write", 400);
     race_expect_rsp(fast, RspIFwdM, "snoop on the second write");
     $display("snoop answered %0d cycles after the last half of its write",
-             u_host.snp_rsp_at[fast] - u_host.line_msg_at[fast]);
-    check(u_host.snp_rsp_at[fast] - u_host.line_msg_at[fast] <= RaceSnpBound,
+             u_host.snp_rsp_at[fast] - u_host.snp_budget_at[fast]);
+    check(u_host.snp_budget_at[fast] > u_host.snp_accept_at[fast],
+          "snoop on the second write did not wait for its halves");
+    check(u_host.snp_rsp_at[fast] - u_host.snp_budget_at[fast] <= RaceSnpBound,
           "parked snoop waited for the halves of another write");
     clocks(60);
     check(race_writes_done(1) == done + 1, "second write waited for the first write's halves");
@@ -777,44 +785,128 @@
   endtask
 
   // ===========================================================================
-  // Chained write replayed on M, SnpInv before its commit
+  // Chained write replayed on M, snoop before its commit
   // ===========================================================================
 
-  task automatic test_race_chain_replay_m();
-    int replays = 0;
-    all_ports_quiet();
-    for (int d = 0; d < 10; d++) begin
-      longint line  = set_line(2, 160 + d, 0);
-      line_t  value = u_host.mem_get(line);
-      longint mask  = 0;
-      int     cqid;
-      int     owns;
-      string  what  = $sformatf("replay on M, SnpInv %0d cycles after the halves", d);
-      u_host.hold(line, 1'b1);
-      race_write(0, 1, line * LineBytes + 8, 0, 3, 1'b0, value, mask);
-      wait_head(line, cqid);
-      race_write(1, 2, line * LineBytes + 8, 0, 3, 1'b1, value, mask);
-      clocks(40);
-      u_host.script_grant(cqid, MesiE);
-      u_host.script_go(cqid);
+  longint race_b_at[NumPorts];
+
+  always @(posedge clk)
+    for (int p = 0; p < NumPorts; p++) if (axi_b_valid[p] && axi_b_ready[p]) race_b_at[p] = cycle;
+
+  // The head write on port 0 commits in M and the second write on port 1,
+  // chained behind it, replays on the owned line. The snoop is sent a few
+  // cycles after the head's B, so after the head's completion, and must wait
+  // for the second write's commit.
+  task automatic race_replay_case(int index, h2d_req_op_e op, mesi_e go, bit head_full,
+                                  bit next_full, int delay, longint baseline, output bit reached);
+    longint line   = set_line(2, 160 + index, 0);
+    line_t  value  = u_host.mem_get(line);
+    line_t  first;
+    line_t  fwd;
+    longint mask   = 0;
+    int     cqid;
+    int     b_head = race_writes_done(0);
+    int     b_next = race_writes_done(1);
+    int     errors = error_count;
+    longint accept;
+    longint next_b;
+    string  what   = $sformatf("%s on a replay after GO-%s, %s head, %s second write, delay %0d",
+                               op.name(), (go == MesiM) ? "M" : "E",
+                               head_full ? "full" : "partial", next_full ? "full" : "partial",
+                               delay);
+
+    // head, then the second write chained behind it
+    u_host.hold(line, 1'b1);
+    if (head_full) race_write(0, 1, line * LineBytes, 1, 5, 1'b0, value, mask);
+    else race_write(0, 1, line * LineBytes + 8, 0, 3, 1'b0, value, mask);
+    wait_head(line, cqid);
+    first = value;
+    if (next_full) race_write(1, 2, line * LineBytes, 1, 5, 1'b0, value, mask);
+    else race_write(1, 2, line * LineBytes + 12, 0, 3, 1'b0, value, mask);
+    check(value != first, {what, ": second write leaves the line unchanged"});
+    clocks(40);
+    check(race_requests(line) == 1, {what, ": second write sent a request while chained"});
+
+    // head GO and halves, snoop after the head's B
+    u_host.script_grant(cqid, go);
+    u_host.script_go(cqid);
+    if (!head_full) begin
       clocks(4);
       u_host.script_half(cqid, 0);
       u_host.script_half(cqid, 1);
-      clocks(d);
-      u_host.script_snoop(line, SnpInv);
-      race_wait_snoop(line, what);
-      race_expect_rsp(line, RspIFwdM, what);
-      u_host.hold(line, 1'b0);
-      wait_idle();
-      check(race_errors() == 0, {what, ": write completed with SLVERR"});
-      owns = u_host.count_op(line, D2hRdOwn);
-      if (owns == 1) replays++;
-      snoop_and_check(line, SnpInv, (owns > 1) ? RspIFwdM : RspIHitI,
-                      {what, ": line after the snoop"});
-      race_check_equal(u_host.mem_get(line), value, {what, ": host copy"});
-      race_host_copy(line, what);
     end
-    $display("chain_replay_m: the second write replayed on M in %0d of 10 cases", replays);
+    race_wait_writes(0, b_head + 1);
+    clocks(delay);
+    u_host.script_snoop(line, op);
+    race_wait_snoop(line, what);
+    u_host.hold(line, 1'b0);
+    wait_idle();
+    check(race_errors() == 0, {what, ": write completed with SLVERR"});
+
+    // the snoop waited for the second write's commit
+    accept = u_host.snp_accept_at[line];
+    next_b = race_b_at[1];
+    fwd    = u_host.snp_fwd_data.exists(line) ? u_host.snp_fwd_data[line] : '0;
+    $display("%s: accepted %0d after the head B, answered %0d and second B %0d later", what,
+             accept - race_b_at[0], u_host.snp_rsp_at[line] - accept, next_b - accept);
+    check(race_writes_done(1) == b_next + 1, {what, ": second write did not complete"});
+    check(race_requests(line) == 1,
+          {what, ": second write sent its own request, so it did not replay on an owned line"});
+    check(accept < next_b, {what, ": snoop reached the block after the second write's B"});
+    check(u_host.snp_rsp_at[line] - accept > baseline,
+          $sformatf("%s: answered %0d cycles after acceptance, no later than on an idle line",
+                    what, u_host.snp_rsp_at[line] - accept));
+    race_expect_rsp(line, race_fwd_rsp(op), what);
+    check(u_host.snp_fwd_data.exists(line), {what, ": no forwarded data"});
+    check(ref_check(line, -1, fwd, cycle, cycle) == 0,
+          {what, ": forwarded data is not the reference value after both writes"});
+    race_check_equal(fwd, value, {what, ": forwarded data"});
+    reached = error_count == errors;
+
+    // state the commit and the snoop left
+    case (op)
+      SnpInv:  snoop_and_check(line, SnpInv, RspIHitI, {what, ": line after the snoop"});
+      SnpData: snoop_and_check(line, SnpInv, RspIHitSE, {what, ": line after the snoop"});
+      default: snoop_and_check(line, SnpInv, RspIFwdM, {what, ": line after the snoop"});
+    endcase
+    race_check_equal(u_host.mem_get(line), value, {what, ": host copy"});
+    race_host_copy(line, what);
+  endtask
+
+  // response latency of each snoop opcode on an idle M line of the same bank
+  task automatic race_snoop_baseline(output longint latency[3]);
+    for (int op = 0; op < 3; op++) begin
+      longint      line = set_line(2, 150 + op, 0);
+      h2d_req_op_e kind = h2d_req_op_e'(op);
+      write_line(0, line, 1'b0);
+      snoop_and_check(line, kind, race_fwd_rsp(kind), "snoop on an idle M line");
+      latency[op] = u_host.snp_rsp_at[line] - u_host.snp_accept_at[line];
+      $display("chain_replay_m: %s on an idle M line answered %0d cycles after acceptance",
+               kind.name(), latency[op]);
+    end
+  endtask
+
+  task automatic test_race_chain_replay_m();
+    longint baseline[3];
+    int     reached = 0;
+    int     cases   = 0;
+    bit     ok;
+    all_ports_quiet();
+    race_snoop_baseline(baseline);
+    for (int op = 0; op < 3; op++)
+      for (int head = 0; head < 3; head++)
+        for (int next_full = 0; next_full < 2; next_full++)
+          for (int delay = 0; delay < RaceReplayDelays; delay++) begin
+            race_replay_case(cases, h2d_req_op_e'(op), (head == 1) ? MesiM : MesiE, head == 2,
+                             next_full[0], delay, baseline[op], ok);
+            cases++;
+            if (ok) reached++;
+          end
+    $display("chain_replay_m: the snoop waited for a replayed write's commit in %0d of %0d cases",
+             reached, cases);
+    check(reached == cases,
+          $sformatf("the snoop waited for a replayed write's commit in only %0d of %0d cases",
+                    reached, cases));
     race_bound_report("chain_replay_m");
   endtask
 

@@ -194,6 +194,7 @@ module hwd_tb_top;
     if (test_finished) return;
     test_finished = 1'b1;
     ref_errors = ref_final();
+    $display("%0d cycles simulated", cycle);
     if (reason == "" && error_count == 0 && ref_errors == 0) begin
       $display("PASS %s", test_name);
       $finish;
@@ -201,6 +202,11 @@ module hwd_tb_top;
     end
     if (reason == "") reason = (error_count != 0) ? first_error
                              : $sformatf("%0d reference model errors", ref_errors);
+    u_host.report_open();
+    g_axi[0].u_axi.report_open();
+    g_axi[1].u_axi.report_open();
+    g_axi[2].u_axi.report_open();
+    g_axi[3].u_axi.report_open();
     $display("FAIL %s: %s", test_name, reason);
     $fatal(1, "test failed");
   endtask
@@ -345,7 +351,7 @@ module hwd_tb_top;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "read_miss_hit";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("CYCLES=%d", cycle_limit)) cycle_limit = 200000;
+    if (!$value$plusargs("CYCLES=%d", cycle_limit)) cycle_limit = 30000;
     if (!$value$plusargs("STALL=%d", stall_limit)) stall_limit = 20000;
     void'($urandom(seed));
     u_host.trace = $test$plusargs("TRACE");
