@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elab, test, model and synth targets
+# Makefile : lint, elab, test, mutants, model and synth targets
 # =============================================================================
 
 SHELL     := /bin/bash
@@ -16,7 +16,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test model synth clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants model synth clean
 
 all: lint elab test
 
@@ -51,6 +51,13 @@ test:
 	tail -n 1 $(BUILD)/test.summary $(BUILD)/unit.summary | \
 	  awk '/passed,/ { p += $$1; f += $$3 } END { printf "%d passed, %d failed\n", p, f }'; \
 	[ $$top -eq 0 ] && [ $$unit -eq 0 ]
+
+# -----------------------------------------------------------------------------
+# Mutants of the units in CI
+# -----------------------------------------------------------------------------
+
+mutants:
+	HWD_MUTANT_JOBS=$(JOBS) bash dv/mutants/run.sh --ci $(BUILD)/mutants
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

@@ -18,7 +18,7 @@ HEADER = [
     "# Deliberate test bugs (mutants). Each row is one fault planted in a copy",
     "# of the RTL by dv/mutants/run.sh to check that the named test catches it.",
     "# Rows are only added. A row is removed only when it no longer builds or",
-    "# its line is gone from the source.",
+    "# its line is gone from the source, and a later draw refills the table.",
 ]
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "test"]
 
@@ -149,10 +149,14 @@ def main():
     args = parser.parse_args()
 
     rows = []
+    draws = []
     if os.path.exists(TABLE):
         with open(TABLE) as table:
-            rows = [line.rstrip("\n").split("\t") for line in table
-                    if line.strip() and not line.startswith("#")][1:]
+            lines = table.read().split("\n")
+        rows = [line.split("\t") for line in lines
+                if line.strip() and not line.startswith("#")][1:]
+        draws = [line for line in lines
+                 if line.startswith("#") and line not in HEADER]
     taken = {(row[1], row[3]) for row in rows}
 
     pools = {}
@@ -185,8 +189,13 @@ def main():
                      test_for(unit, text)])
         next_id += 1
 
+    if picks:
+        first = next_id - len(picks)
+        draws.append(f"# Draw {len([d for d in draws if d.startswith('# Draw')]) + 1}: "
+                     f"seed {args.seed}, rows m{first:03d} to m{next_id - 1:03d}")
+
     with open(TABLE, "w") as table:
-        table.write("\n".join(HEADER) + "\n")
+        table.write("\n".join(HEADER + draws) + "\n")
         table.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             table.write("\t".join(row) + "\n")
