@@ -179,7 +179,10 @@ def main():
                 picks.append((unit, pools[(kind, unit)].pop(0)))
                 break
 
-    next_id = 1 + max([int(row[0][1:]) for row in rows] or [0])
+    # ids of removed rows are never given again
+    used = [int(row[0][1:]) for row in rows]
+    used += [int(n) for line in draws for n in re.findall(r"\bm(\d+)\b", line)]
+    next_id = 1 + max(used or [0])
     for unit, (path, number, text, ops) in picks:
         ident = f"m{next_id:03d}"
         op = shuffled(ops, f"{args.seed}:{ident}")[0]
