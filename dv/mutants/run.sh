@@ -259,7 +259,8 @@ mutant() {
   if ! plant "$dir/src/$file" "$line" "$old" "$new"; then
     verdict="gone"
     reason="line not found in $file"
-  elif ! verilate "$dir/src" "$tb" "$dir/model.new" > "$dir/build.log" 2>&1; then
+  elif ! verilate "$dir/src" "$tb" "$dir/model.new" > "$dir/build.log" 2>&1 &&
+    [ "$(await "$build/base/$tb.built")" = built ]; then
     verdict="build error"
     reason="see $dir/build.log"
   elif [ "$(await "$build/base/$tb.built")" != built ]; then
