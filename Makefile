@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elab, test, model and synth targets
+# Makefile : lint, elab, test, mutants, model and synth targets
 # =============================================================================
 
 SHELL     := /bin/bash
@@ -16,7 +16,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test model synth clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants model synth clean
 
 all: lint elab test
 
@@ -58,6 +58,13 @@ test:
 	  awk '/passed,/ { p += $$1; f += $$3; n++ } END { if (n != 2) f++; printf "%d passed, %d failed\n", p, f }'; \
 	echo "make test took $$(( $$(date +%s) - start )) s"; \
 	[ $$top -eq 0 ] && [ $$unit -eq 0 ]
+
+# -----------------------------------------------------------------------------
+# Mutants of the units in CI
+# -----------------------------------------------------------------------------
+
+mutants:
+	HWD_MUTANT_JOBS=$(JOBS) bash dv/mutants/run.sh --ci $(BUILD)/mutants
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI
