@@ -12,6 +12,7 @@ export HWD_ROOT="${HWD_ROOT:-$root}"
 list="$root/dv/tests/tests.txt"
 known="$root/dv/tests/known_issues.txt"
 jobs="${HWD_TEST_JOBS:-$(nproc 2>/dev/null || echo 2)}"
+[ "$jobs" -ge 1 ] 2>/dev/null || jobs=1
 build_jobs="${HWD_BUILD_JOBS:-$jobs}"
 
 # The model is compiled without optimization. Its C++ build dominates the run,
@@ -74,6 +75,14 @@ while read -r name seed args; do
   seeds+=("$seed")
   extra+=("${args:-}")
 done < "$list"
+
+for want in "$@"; do
+  if [[ " ${names[*]} " != *" $want "* ]]; then
+    echo "test $want is not in the list"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
 
 if [ "${#names[@]}" -eq 0 ]; then
   echo "no test selected"
@@ -150,6 +159,6 @@ for i in "${!names[@]}"; do
   fi
 done
 
-echo "top-level tests took $(( $(date +%s) - start_s )) s with $jobs jobs"
+echo "top-level build and tests took $(( $(date +%s) - start_s )) s, $jobs tests at a time"
 echo "$passed passed, $failed failed"
 [ "$blocking" -eq 0 ]
