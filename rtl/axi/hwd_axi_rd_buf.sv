@@ -38,10 +38,11 @@ module hwd_axi_rd_buf
   // FIFO fill levels are left open where nothing uses them
   // verilator lint_off PINCONNECTEMPTY
 
-  localparam int unsigned NumSrc   = NumBanks + NumDataLanes;
-  localparam int unsigned SrcW     = $clog2(NumSrc);
-  localparam int unsigned RCountW  = $clog2(RQueueDepth + 1);
-  localparam int unsigned LandPopW = $clog2(LandDepth + 1) + 1;
+  localparam int unsigned NumSrc    = NumBanks + NumDataLanes;
+  localparam int unsigned NumHalves = 2;
+  localparam int unsigned SrcW      = $clog2(NumSrc);
+  localparam int unsigned RCountW   = $clog2(RQueueDepth + 1);
+  localparam int unsigned LandPopW  = $clog2(LandDepth + 1) + 1;
 
   // ===========================================================================
   // Line records
@@ -153,15 +154,13 @@ module hwd_axi_rd_buf
   // Read buffer write, one landing entry per cycle
   // ===========================================================================
 
-  logic                 write_valid;
-  logic [SrcW-1:0]      write_src;
-  logic                 write_en;
-  buf_idx_t             write_idx;
-  logic [LineW-1:0]     write_data;
-  logic [LineW-1:0]     write_mask;
-  logic                 write_low;
-  logic                 write_high;
-  logic                 write_hit;
+  logic                    write_valid;
+  logic [SrcW-1:0]         write_src;
+  logic                    write_en;
+  buf_idx_t                write_idx;
+  logic [LineW-1:0]        write_data;
+  logic [NumHalves-1:0]    write_halves;
+  logic                    write_hit;
 
   hwd_rr_arb #(
     .NumReq (NumSrc)
@@ -180,34 +179,24 @@ module hwd_axi_rd_buf
   assign write_lane = LaneW'(write_src - SrcW'(NumBanks));
 
   always_comb begin
-    land_pop   = '0;
-    half_pop   = '0;
-    write_en   = write_valid;
-    write_idx  = '0;
-    write_data = '0;
-    write_mask = '0;
-    write_low  = 1'b0;
-    write_high = 1'b0;
-    write_hit  = 1'b0;
+    land_pop     = '0;
+    half_pop     = '0;
+    write_en     = write_valid;
+    write_idx    = '0;
+    write_data   = '0;
+    write_halves = '0;
+    write_hit    = 1'b0;
     if (32'(write_src) < NumBanks) begin
       land_pop[write_src[BankW-1:0]] = write_valid;
-      write_idx  = land_head[write_src[BankW-1:0]].buf_idx;
-      write_data = land_head[write_src[BankW-1:0]].data;
-      write_mask = '1;
-      write_low  = 1'b1;
-      write_high = 1'b1;
-      write_hit  = 1'b1;
+      write_idx    = land_head[write_src[BankW-1:0]].buf_idx;
+      write_data   = land_head[write_src[BankW-1:0]].data;
+      write_halves = '1;
+      write_hit    = 1'b1;
     end else begin
       half_pop[write_lane] = write_valid;
       write_idx  = half_head[write_lane].buf_idx;
-      write_data = {2{half_head[write_lane].data}};
-      if (half_head[write_lane].half) begin
-        write_mask = {{HalfW{1'b1}}, HalfW'(0)};
-        write_high = 1'b1;
-      end else begin
-        write_mask = {HalfW'(0), {HalfW{1'b1}}};
-        write_low  = 1'b1;
-      end
+      write_data = {NumHalves{half_head[write_lane].data}};
+      write_halves[half_head[write_lane].half] = 1'b1;
     end
   end
 
@@ -215,23 +204,27 @@ module hwd_axi_rd_buf
   // Read buffer
   // ===========================================================================
 
+  // Each half of a line has its own register file, written whole with its
+  // own enable. A bit mask would take one select to all 512 mask pins.
   logic             buf_read;
   buf_idx_t         buf_read_idx;
   logic [LineW-1:0] buf_data;
 
-  hwd_rf_1r1w #(
-    .Depth (RdBufLines),
-    .Width (LineW)
-  ) u_buf (
-    .clk_i   (clk_i),
-    .we_i    (write_en),
-    .waddr_i (write_idx),
-    .wdata_i (write_data),
-    .wmask_i (write_mask),
-    .re_i    (buf_read),
-    .raddr_i (buf_read_idx),
-    .rdata_o (buf_data)
-  );
+  for (genvar h = 0; h < NumHalves; h++) begin : g_half
+    hwd_rf_1r1w #(
+      .Depth (RdBufLines),
+      .Width (HalfW)
+    ) u_buf (
+      .clk_i   (clk_i),
+      .we_i    (write_en && write_halves[h]),
+      .waddr_i (write_idx),
+      .wdata_i (write_data[h*HalfW+:HalfW]),
+      .wmask_i ('1),
+      .re_i    (buf_read),
+      .raddr_i (buf_read_idx),
+      .rdata_o (buf_data[h*HalfW+:HalfW])
+    );
+  end
 
   // ===========================================================================
   // Per-ID line order
@@ -242,6 +235,8 @@ module hwd_axi_rd_buf
   logic     [NumIds-1:0] head_ready;
   logic                  list_pop;
   axi_id_t               list_pop_id;
+  logic                  list_pop_q;
+  axi_id_t               list_pop_id_q;
 
   hwd_axi_order #(
     .NumEntries (RdBufLines)
@@ -251,8 +246,8 @@ module hwd_axi_rd_buf
     .push_i       (alloc_i),
     .push_id_i    (alloc_line_i.id),
     .push_idx_i   (free_idx_o),
-    .pop_i        (list_pop),
-    .pop_id_i     (list_pop_id),
+    .pop_i        (list_pop_q),
+    .pop_id_i     (list_pop_id_q),
     .head_valid_o (list_valid),
     .head_idx_o   (list_head)
   );
@@ -344,6 +339,21 @@ module hwd_axi_rd_buf
 
   assign list_pop    = pick || bypass_any;
   assign list_pop_id = bypass_any ? bypass_rec.id : pick_id;
+
+  // The list head moves one cycle after its line is taken, to keep the D2
+  // bypass off the list update. In that cycle the old head is already sent
+  // or held by the beat context, so it can be neither picked nor bypassed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_pop_q    <= 1'b0;
+      list_pop_id_q <= '0;
+    end else begin
+      list_pop_q <= list_pop;
+      if (list_pop) begin
+        list_pop_id_q <= list_pop_id;
+      end
+    end
+  end
 
   always_comb begin
     issue_beat = '0;
@@ -509,8 +519,8 @@ module hwd_axi_rd_buf
         sent_q[free_idx_o] <= 1'b0;
       end
       if (write_en) begin
-        low_q[write_idx]  <= low_q[write_idx] || write_low;
-        high_q[write_idx] <= high_q[write_idx] || write_high;
+        low_q[write_idx]  <= low_q[write_idx] || write_halves[0];
+        high_q[write_idx] <= high_q[write_idx] || write_halves[1];
         hit_q[write_idx]  <= hit_q[write_idx] || write_hit;
       end
       for (int unsigned b = 0; b < NumBanks; b++) begin
@@ -575,6 +585,10 @@ module hwd_axi_rd_buf
   `HWD_ASSERT(a_write_reserved, write_en |-> busy[write_idx], clk_i, rst_ni)
   `HWD_ASSERT(a_bypass_reserved, bypass_any |-> busy[bypass_idx] && !sent_q[bypass_idx], clk_i,
               rst_ni)
+  `HWD_ASSERT(a_stale_head_not_picked, list_pop_q && pick |-> pick_id != list_pop_id_q, clk_i,
+              rst_ni)
+  `HWD_ASSERT(a_stale_head_not_bypassed,
+              list_pop_q && bypass_any |-> bypass_rec.id != list_pop_id_q, clk_i, rst_ni)
   `HWD_ASSERT(a_hit_never_err, (hit_q & err_q & done_q) == '0, clk_i, rst_ni)
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_check

@@ -191,6 +191,7 @@ module hwd_d2h_tx
   `HWD_ASSERT_STABLE(a_snp_rsp_stable, snp_rsp_valid_i, snp_rsp_ready_o, snp_rsp_i, clk_i, rst_ni)
   `HWD_ASSERT_STABLE(a_snp_data_stable, snp_data_valid_i, snp_data_ready_o, snp_data_i, clk_i,
                      rst_ni)
+  `HWD_ASSERT(a_snoop_data_first, vb_data_ready_o |-> !snp_data_valid_i, clk_i, rst_ni)
   `HWD_ASSERT_STABLE(a_vb_data_stable, vb_data_valid_i, vb_data_ready_o, vb_data_i, clk_i, rst_ni)
   `HWD_ASSERT(a_vb_req_cqid, vb_req_valid_i |-> vb_req_i.cqid >= cqid_t'(VicCqidBase), clk_i,
               rst_ni)
