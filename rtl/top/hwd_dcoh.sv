@@ -743,8 +743,8 @@ module hwd_dcoh
                          brb_fill_ready[b][rb_fill[b][l].port][l], rb_fill[b][l], clk_i, rst_n)
     end
 
-    `HWD_ASSERT_STABLE(a_snoop_op_held, snp_valid[b], snp_ready[b] || snp_park[b], snp_op[b],
-                       clk_i, rst_n)
+    `HWD_ASSERT_STABLE(a_snoop_op_held, snp_valid[b], snp_ready[b], snp_op[b], clk_i, rst_n)
+    `HWD_ASSERT(a_snoop_park_taken, snp_park[b] |-> snp_valid[b] && snp_ready[b], clk_i, rst_n)
     `HWD_ASSERT_STABLE(a_trk_op_held, trk_op_valid[b], trk_op_ready[b], trk_op[b], clk_i, rst_n)
     `HWD_ASSERT_STABLE(a_trk_req_held, trk_req_valid[b], trk_req_ready[b], trk_req[b], clk_i,
                        rst_n)
