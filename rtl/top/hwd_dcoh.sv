@@ -644,41 +644,61 @@ module hwd_dcoh
   // ---------------------------------------------------------------------------
 
   // A Request entry is consumed when its snoop slot frees, Response and Data
-  // entries when they leave their FIFO.
-  localparam int unsigned NumH2d    = 2 + NumDataLanes;
-  localparam int unsigned UnsentW   = $clog2(H2dReqDepth + 2) + 1;
+  // entries when they leave their FIFO. A message that arrives while the
+  // host holds no credit is dropped and consumes nothing.
+  localparam int unsigned NumH2d  = 2 + NumDataLanes;
+  localparam int unsigned H2dCntW = $clog2(H2dReqDepth + 2) + 1;
 
+  logic [NumH2d-1:0]              h2d_valid;
   logic [NumH2d-1:0]              h2d_credit;
+  logic [NumH2d-1:0]              h2d_accept;
   logic [NumH2d-1:0]              h2d_consumed;
-  logic [NumH2d-1:0][UnsentW-1:0] h2d_depth;
-  logic [NumH2d-1:0][UnsentW-1:0] h2d_unsent_q;
+  logic [NumH2d-1:0][H2dCntW-1:0] h2d_depth;
+  logic [NumH2d-1:0][H2dCntW-1:0] h2d_unsent_q;
+  logic [NumH2d-1:0][H2dCntW-1:0] h2d_host_q;
+  logic [NumH2d-1:0][H2dCntW-1:0] h2d_inside_q;
 
+  assign h2d_valid       = {h2d_data_valid_i, h2d_rsp_valid_i, h2d_req_valid_i};
   assign h2d_credit      = {h2d_data_credit_o, h2d_rsp_credit_o, h2d_req_credit_o};
   assign h2d_consumed[0] = snp_slot_free;
   assign h2d_consumed[1] = u_chan.u_h2d_rsp.pop;
-  assign h2d_depth[0]    = UnsentW'(H2dReqDepth);
-  assign h2d_depth[1]    = UnsentW'(H2dRspDepth);
+  assign h2d_depth[0]    = H2dCntW'(H2dReqDepth);
+  assign h2d_depth[1]    = H2dCntW'(H2dRspDepth);
 
   for (genvar l = 0; l < NumDataLanes; l++) begin : g_h2d_lane
     assign h2d_consumed[2+l] = u_chan.g_lane[l].u_h2d_data.pop;
-    assign h2d_depth[2+l]    = UnsentW'(H2dLaneDepth);
+    assign h2d_depth[2+l]    = H2dCntW'(H2dLaneDepth);
   end
 
-  // FIFO depth plus entries consumed minus credits returned, before this cycle
+  // a credit pulse may be used by a message in the same cycle
+  always_comb begin
+    for (int unsigned c = 0; c < NumH2d; c++) begin
+      h2d_accept[c] = h2d_valid[c] && ((h2d_host_q[c] != '0) || h2d_credit[c]);
+    end
+  end
+
+  // counts before this cycle: credits not yet returned out of the depth and
+  // the entries consumed, credits held by the host, messages inside the block
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       h2d_unsent_q <= h2d_depth;
+      h2d_host_q   <= '0;
+      h2d_inside_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumH2d; c++) begin
-        h2d_unsent_q[c] <= h2d_unsent_q[c] + UnsentW'(h2d_consumed[c]) -
-                           UnsentW'(h2d_credit[c]);
+        h2d_unsent_q[c] <= h2d_unsent_q[c] + H2dCntW'(h2d_consumed[c]) -
+                           H2dCntW'(h2d_credit[c]);
+        h2d_host_q[c]   <= h2d_host_q[c] + H2dCntW'(h2d_credit[c]) - H2dCntW'(h2d_accept[c]);
+        h2d_inside_q[c] <= h2d_inside_q[c] + H2dCntW'(h2d_accept[c]) -
+                           H2dCntW'(h2d_consumed[c]);
       end
     end
   end
 
   for (genvar c = 0; c < NumH2d; c++) begin : g_h2d_check
     `HWD_ASSERT(a_h2d_credit_has_room, h2d_credit[c] |-> h2d_unsent_q[c] != '0, clk_i, rst_n)
-    `HWD_ASSERT(a_h2d_unsent_bound, h2d_unsent_q[c] <= h2d_depth[c], clk_i, rst_n)
+    `HWD_ASSERT(a_h2d_consumed_received, h2d_consumed[c] |-> h2d_inside_q[c] != '0, clk_i,
+                rst_n)
   end
 
 `endif
