@@ -41,6 +41,15 @@ enum { SNP_DATA = 0, SNP_INV, SNP_CUR };
 enum { PERM_I = 0, PERM_S = 1, PERM_EM = 2 };
 enum { MESI_I = 0, MESI_S, MESI_E, MESI_M };
 
+/* whether an owned copy holds data that memory lacks */
+enum { DIRTY_NO = 0, DIRTY_YES, DIRTY_MAYBE };
+
+/* outstanding AXI reads of a line, by the request a miss sends */
+enum { RD_CURR = 0, RD_SHARED, RD_OWN, RD_KINDS };
+
+/* line states returned to the tests */
+enum { STATE_I = 0, STATE_S, STATE_E, STATE_M, STATE_EM };
+
 /* ===========================================================================
  * Per-line state
  * ===========================================================================
@@ -74,7 +83,11 @@ typedef struct line_s {
   int            evict_pulled;
   int            evict_taken;
   int            taken_early;
+  int            taken_dirty;
   int64_t        evict_start;
+  int            evict_op;
+  int            dirty;
+  int            reads[RD_KINDS];
 } line_t;
 
 typedef struct {
@@ -171,6 +184,20 @@ static void lose_to(line_t *l, int perm, int64_t t) {
   l->perm = perm;
 }
 
+static int open_writes(line_t *l) {
+  int n = 0;
+  for (int i = 0; i < l->write_count; i++) {
+    write_rec_t *w = &l->writes[i];
+    if (w->handle != 0 && w->end == TIME_OPEN && !w->maybe) n++;
+  }
+  return n;
+}
+
+/* a victim entry that has not been pulled and still holds the line */
+static int entry_holds(line_t *l) {
+  return l->evict_live && !l->evict_pulled && !l->evict_taken;
+}
+
 static uint8_t get_byte(const svBitVecVal *v, int byte) {
   return (uint8_t)(v[byte >> 2] >> (8 * (byte & 3)));
 }
@@ -211,6 +238,7 @@ void ref_wr_bytes(int handle, long long line, long long mask, const svBitVecVal 
     w->handle = handle;
     w->start = t;
     w->end = TIME_OPEN;
+    if (l->perm == PERM_EM && l->dirty == DIRTY_NO) l->dirty = DIRTY_MAYBE;
   }
   for (int b = 0; b < LINE_BYTES; b++)
     if ((mask >> b) & 1) {
@@ -236,6 +264,18 @@ void ref_wr_close(int handle, long long t, int ok) {
         if (!owned)
           report("line 0x%llx written (AW at %lld, B at %lld) while the device held no E/M",
                  l->addr, w->start, t);
+        /* The commit lies between AW and B, so it fell in the open span when no
+         * other span overlapped that interval. */
+        if (l->perm == PERM_EM && l->span_count > 0) {
+          int in_span = l->spans[l->span_count - 1].start <= w->start || l->span_count == 1 ||
+                        l->spans[l->span_count - 2].end < w->start;
+          if (in_span) {
+            if (l->evict_live && l->evict_op == OP_CLEAN_EVICT)
+              report("line 0x%llx left by CleanEvict although a write (AW at %lld) committed on it",
+                     l->addr, w->start, 0);
+            l->dirty = DIRTY_YES;
+          }
+        }
       } else {
         w->maybe = 1;
       }
@@ -318,6 +358,17 @@ void ref_d2h_req(int cqid, int op, long long line, long long t) {
       report("eviction of line 0x%llx at %lld without E/M (perm %lld)", line, t, l->perm);
     if (l->evict_live)
       report("second eviction of line 0x%llx at %lld", line, t, 0);
+    if (l->perm == PERM_EM) {
+      if (op == OP_CLEAN_EVICT && l->dirty == DIRTY_YES)
+        report("CleanEvict of line 0x%llx at %lld, which the device holds in M", line, t, 0);
+      if (op == OP_DIRTY_EVICT && l->dirty == DIRTY_NO)
+        report("DirtyEvict of line 0x%llx at %lld, which the device holds in E", line, t, 0);
+    } else if (l->taken_early) {
+      if (op != (l->taken_dirty ? OP_DIRTY_EVICT : OP_CLEAN_EVICT))
+        report("eviction opcode %lld of line 0x%llx does not match the snoop answer before it",
+               op, line, 0);
+    }
+    l->evict_op = op;
     l->evict_live = 1;
     l->evict_pulled = 0;
     l->evict_taken = l->perm != PERM_EM && l->taken_early;
@@ -329,6 +380,29 @@ void ref_d2h_req(int cqid, int op, long long line, long long t) {
              op, line, t);
     if (l->evict_live)
       report("request for line 0x%llx at %lld while its eviction is live", line, t, 0);
+  }
+
+  /* the access that a request serves must be outstanding */
+  switch (op) {
+    case OP_RD_CURR:
+      if (l->reads[RD_CURR] == 0)
+        report("RdCurr for line 0x%llx at %lld without a non-allocating read", line, t, 0);
+      break;
+    case OP_RD_SHARED:
+      if (l->reads[RD_SHARED] == 0)
+        report("RdShared for line 0x%llx at %lld without an allocating read that is not owned",
+               line, t, 0);
+      break;
+    case OP_RD_OWN:
+      if (l->reads[RD_OWN] == 0 && open_writes(l) == 0)
+        report("RdOwn for line 0x%llx at %lld without a write or an owned read", line, t, 0);
+      break;
+    case OP_RD_OWN_NO_DATA:
+      if (open_writes(l) == 0)
+        report("RdOwnNoData for line 0x%llx at %lld without a write", line, t, 0);
+      break;
+    default:
+      break;
   }
 }
 
@@ -356,6 +430,14 @@ void ref_go(int cqid, int state, int host_dir, long long t) {
              r->line, t, host_dir);
     l->perm = PERM_EM;
     span_open(l, t);
+    /* A write's completion installs M, and snoops wait for it. RdOwn with GO-E
+     * is an owned read when no write to the line is open. */
+    if (state == MESI_M || r->op == OP_RD_OWN_NO_DATA)
+      l->dirty = DIRTY_YES;
+    else if (open_writes(l) == 0)
+      l->dirty = DIRTY_NO;
+    else
+      l->dirty = l->reads[RD_OWN] == 0 ? DIRTY_YES : DIRTY_MAYBE;
   } else if (state == MESI_S) {
     if (host_dir != PERM_S)
       report("GO-S for line 0x%llx at %lld while the host directory disagrees (%lld)",
@@ -435,6 +517,7 @@ int ref_snoop_rsp(int uqid, int rsp, long long t) {
   line_t *l = find_line(s->line);
   s->rsp_seen = 1;
   int fwd = rsp == RSP_S_FWD_M || rsp == RSP_I_FWD_M || rsp == RSP_V_FWD_V;
+  int entry = entry_holds(l);
   int victim = (l->evict_live && !l->evict_pulled && !l->evict_taken) ||
                (!l->evict_live && l->perm == PERM_EM);
   int legal;
@@ -461,8 +544,30 @@ int ref_snoop_rsp(int uqid, int rsp, long long t) {
   if (rsp == RSP_I_HIT_I && l->perm == PERM_EM && !l->evict_live)
     report("RspIHitI for line 0x%llx at %lld while the device held E/M and sent no eviction",
            s->line, t, 0);
-  if ((rsp == RSP_I_HIT_SE || rsp == RSP_I_FWD_M) && !l->evict_live && l->perm == PERM_EM)
+
+  /* E and M copies and victim entries, by the snoop tables */
+  if (entry && rsp == RSP_I_HIT_I)
+    report("RspIHitI for line 0x%llx at %lld while its victim entry awaits WritePull",
+           s->line, t, 0);
+  if (entry && s->op != SNP_CUR && (rsp == RSP_S_HIT_SE || rsp == RSP_S_FWD_M))
+    report("response %lld for line 0x%llx at %lld keeps a copy of a victim entry", rsp,
+           s->line, t);
+  if (l->perm == PERM_EM && rsp != RSP_I_HIT_I) {
+    int dirty = entry ? (l->evict_op == OP_DIRTY_EVICT ? DIRTY_YES : DIRTY_NO) : l->dirty;
+    if (fwd && dirty == DIRTY_NO)
+      report("response %lld forwards data of line 0x%llx at %lld, which the device holds in E",
+             rsp, s->line, t);
+    if (!fwd && dirty == DIRTY_YES)
+      report("response %lld without data for line 0x%llx at %lld, which the device holds in M",
+             rsp, s->line, t);
+    if (!entry && l->dirty == DIRTY_MAYBE && (fwd || open_writes(l) == 0))
+      l->dirty = fwd ? DIRTY_YES : DIRTY_NO;
+  }
+
+  if ((rsp == RSP_I_HIT_SE || rsp == RSP_I_FWD_M) && !l->evict_live && l->perm == PERM_EM) {
     l->taken_early = 1;
+    l->taken_dirty = fwd;
+  }
   if (l->evict_live && !l->evict_pulled && (rsp == RSP_I_HIT_SE || rsp == RSP_I_FWD_M))
     l->evict_taken = 1;
   if (s->op == SNP_INV) lose_to(l, PERM_I, t);
@@ -494,6 +599,41 @@ void ref_snoop_data(int uqid, long long be, const svBitVecVal *data, long long t
 }
 
 /* ===========================================================================
+ * AXI reads and the host directory
+ * ===========================================================================
+ */
+
+void ref_rd_open(long long line, int kind, long long t) {
+  (void)t;
+  if (kind >= 0 && kind < RD_KINDS) find_line(line)->reads[kind]++;
+}
+
+void ref_rd_close(long long line, int kind, long long t) {
+  line_t *l = find_line(line);
+  if (kind < 0 || kind >= RD_KINDS) return;
+  if (l->reads[kind] == 0)
+    report("read of line 0x%llx ended at %lld with none outstanding (kind %lld)", line, t, kind);
+  else
+    l->reads[kind]--;
+}
+
+/* The device may hold E or M only while the host directory grants it. */
+void ref_dir_check(long long line, int host_dir, long long t) {
+  line_t *l = find_line(line);
+  if (l->perm == PERM_EM && host_dir != PERM_EM)
+    report("device holds line 0x%llx in E/M at %lld while the host directory shows %lld",
+           line, t, host_dir);
+}
+
+int ref_line_state(long long line) {
+  line_t *l = find_line(line);
+  int dirty = entry_holds(l) ? (l->evict_op == OP_DIRTY_EVICT ? DIRTY_YES : DIRTY_NO) : l->dirty;
+  if (l->perm == PERM_I) return STATE_I;
+  if (l->perm == PERM_S) return STATE_S;
+  return dirty == DIRTY_NO ? STATE_E : dirty == DIRTY_YES ? STATE_M : STATE_EM;
+}
+
+/* ===========================================================================
  * Reset of the block
  * ===========================================================================
  */
@@ -512,6 +652,8 @@ void ref_rebase(long long t) {
     l->evict_pulled = 0;
     l->evict_taken = 0;
     l->taken_early = 0;
+    l->dirty = DIRTY_NO;
+    memset(l->reads, 0, sizeof(l->reads));
   }
   memset(reqs, 0, sizeof(reqs));
   memset(snoops, 0, sizeof(snoops));

@@ -30,6 +30,10 @@ module hwd_tb_host
 
   localparam longint Never = 64'h7fff_ffff_ffff_ffff;
 
+  // the device may hold E or M only while this directory grants it
+  import "DPI-C" function void ref_dir_check(input longint line, input int host_dir,
+                                             input longint t);
+
   // link channels, in the order of the credit counters below
   localparam int ChReq  = 0;
   localparam int ChRsp  = 1;
@@ -238,6 +242,7 @@ module hwd_tb_host
       if (state == MesiE || state == MesiM) dir[j.line] = DirEm;
       else if (state == MesiS) dir[j.line] = DirS;
       else dir[j.line] = DirI;
+      ref_dir_check(j.line, dir[j.line], cycle);
     end
     if (scripted) begin
       j.go_at      = Never;
@@ -542,6 +547,7 @@ module hwd_tb_host
           if (cycle - c.sent_at > snp_rsp_worst) snp_rsp_worst = cycle - c.sent_at;
           if (d2h_rsp_i.opcode inside {RspSHitSE, RspSFwdM}) dir[line] = DirS;
           else if (c.snp_op != SnpCur || d2h_rsp_i.opcode == RspIHitI) dir[line] = DirI;
+          ref_dir_check(line, dir_get(line), cycle);
           cpu[line] = c;
         end
         progress();
@@ -646,6 +652,7 @@ module hwd_tb_host
             snp_sent_count++;
             snp_accept_at[line] = cycle + 1;
             ref_snoop(c.uqid, int'(c.snp_op), line, cycle);
+            ref_dir_check(line, dir_get(line), cycle);
             break;
           end
         end

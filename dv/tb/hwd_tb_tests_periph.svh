@@ -347,11 +347,11 @@
                                        RegFlushBaseLo, RegFlushBaseHi, RegFlushLimLo,
                                        RegFlushLimHi, RegFlushCtrl, RegFlushStatus,
                                        RegErrStatus, RegErrFirst, RegErrFirstId, RegErrCount,
-                                       RegIrqEnable, RegIrqStatus};
+                                       RegIrqEnable, RegIrqStatus, RegPortCtrl};
     logic [31:0]         reset_value[$] = '{IdValue, VersionValue, 0, 0, 0, 0, 0, 0, 0, 0, 0,
-                                            0, 0, 0, 0, 0, 0};
+                                            0, 0, 0, 0, 0, 0, 0};
     logic [ApbAddrW-1:0] unmapped[$] = '{12'h014, 12'h018, 12'h01C, 12'h038, 12'h03C,
-                                         12'h058, 12'h05C, 12'h060, 12'h100, 12'h400,
+                                         12'h058, 12'h05C, 12'h064, 12'h100, 12'h400,
                                          12'h800, 12'hFFC};
     logic [31:0]         snapshot[$];
     logic [31:0]         value;
@@ -1313,6 +1313,7 @@
     longint pool[$];
     longint released;
     longint first_line = set_line(1, 3 * 1 + 1, 0);
+    int     run_cycles;
     for (int k = 0; k < 24; k++) pool.push_back(set_line(k % NumBanks, 3 * k + 1, 0));
     for (int k = 0; k < 16; k++) pool.push_back(set_line(3, 210, k));
     wait_init();
@@ -1321,7 +1322,14 @@
     u_host.grant_lat_min = 4;
     u_host.grant_lat_max = 60;
     set_pools(pool, 300);
-    clocks(1500 + int'($urandom % 500));
+
+    // The reset also comes early once a quarter of the bursts is left, so a
+    // fast block is still busy when it arrives.
+    run_cycles = 1500 + int'($urandom % 500);
+    while (run_cycles > 0 && bursts_left() > NumPorts * 300 / 4) begin
+      clocks(1);
+      run_cycles--;
+    end
 
     // reset in the middle of the traffic, new accesses waiting at the release
     mon_irq_in_init = 0;
@@ -1457,7 +1465,9 @@
     longint in_pool[$];
     longint held[$];
     bit     owned[longint];
+    bit     dirty[longint];
     int     owned_count = 0;
+    int     dirty_count = 0;
     int     written_count = 0;
     int     left_owned = 0;
     int     lost = 0;
@@ -1503,6 +1513,9 @@
       longint line = in_pool[i];
       owned[line] = u_host.dir_get(line) == DirEm;
       if (owned[line]) owned_count++;
+      // an E copy matches memory, so only a line known to be in M must be written back
+      dirty[line] = owned[line] && own_line_dirty(line);
+      if (dirty[line]) dirty_count++;
       written_before[line] = mon_written.exists(line) ? mon_written[line] : 0;
       evicts_before[line] = u_host.count_op(line, D2hDirtyEvict) +
                             u_host.count_op(line, D2hCleanEvict);
@@ -1528,14 +1541,14 @@
         left_owned++;
         tb_error($sformatf("line 0x%0h in range still owned at the end of the flush", line));
       end
-      if (owned[line] && w == 0) begin
+      if (dirty[line] && w == 0) begin
         lost++;
-        tb_error($sformatf("line 0x%0h owned at the start was never written back", line));
+        tb_error($sformatf("line 0x%0h dirty at the start was never written back", line));
       end
-      if (owned[line] && w > 0) written_count++;
+      if (dirty[line] && w > 0) written_count++;
     end
-    $display("flush under traffic: %0d lines in range, %0d owned at the start, %0d misses in flight",
-             in_pool.size(), owned_count, in_flight);
+    $display("flush under traffic: %0d lines in range, %0d owned at the start (%0d dirty), %0d misses in flight",
+             in_pool.size(), owned_count, dirty_count, in_flight);
     $display("flush under traffic: %0d written back or forwarded, %0d evictions, %0d lost, %0d left owned, %0d duplicate evictions",
              written_count, evicted, lost, left_owned, mon_evict_dup);
     check(in_flight > 0, "no miss in range was in flight at the start");
