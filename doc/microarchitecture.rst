@@ -232,7 +232,8 @@ bank answers every port request with an ack pulse carrying ``refused``. A
 refused request joins the port's retry list for that bank, and the list is
 issued again, in order and ahead of new requests, after the bank's
 ``retry_kick`` pulse. The bank pulses ``retry_kick`` when a tracker retires, a
-victim entry frees, a busy way frees or a flush ends. A done pulse marks the
+victim entry frees, a busy way frees, a flush ends or, after a refusal for
+want of a victim entry, an entry is first offered to it. A done pulse marks the
 end of a request, and a read is returned only when its done and all its data
 are in. Lines come from the data array at D2 and halves come from the tracker
 slice, and each consumer takes only the lines addressed to it.
@@ -332,8 +333,10 @@ pulses ``vb_want``. The buffer keeps a want flag per bank and, while fewer free
 entries than wanting banks exist, holds each free entry for one wanting bank
 in round-robin order instead of rotating it over all banks. A held entry is
 offered only to its bank until that bank allocates an entry or 64 cycles
-pass with no further refusal from it. The refused request is retried after
-the release's retry kick, so it finds its entry held. A concurrent assertion
+pass with no further refusal from it. The bank kicks its retry lists when
+the first entry is offered to it after the refusal, because no release may
+come while every entry waits on its WritePull, so the refused request finds
+its entry held. A concurrent assertion
 checks that a bank with its want flag set allocates an entry within 64
 cycles of an entry being held for it, unless it drops its want.
 

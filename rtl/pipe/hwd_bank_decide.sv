@@ -598,19 +598,30 @@ module hwd_bank_decide
   logic kick_event_q;
   logic kick_q;
   logic flush_active_q;
+  logic want_wait_q;
 
+  // A request refused while the free entries were offered to other banks
+  // sees no release when every entry waits on its pull. The entry that the
+  // buffer then holds for this bank kicks the retry instead.
   assign kick_event = retire_valid_o || busy_freed || vb_release_valid_i
-                      || (flush_active_q && !flush_active_i);
+                      || (flush_active_q && !flush_active_i)
+                      || (want_wait_q && vb_free_valid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kick_event_q   <= 1'b0;
       kick_q         <= 1'b0;
       flush_active_q <= 1'b0;
+      want_wait_q    <= 1'b0;
     end else begin
       kick_event_q   <= kick_event;
       kick_q         <= kick_event || kick_event_q;
       flush_active_q <= flush_active_i;
+      if (vb_want_o) begin
+        want_wait_q <= 1'b1;
+      end else if (vb_free_valid_i) begin
+        want_wait_q <= 1'b0;
+      end
     end
   end
 
@@ -623,6 +634,7 @@ module hwd_bank_decide
 
   `HWD_ASSERT(a_alloc_has_tracker, trk_alloc_valid_o |-> trk_free_valid_i, clk_i, rst_ni)
   `HWD_ASSERT(a_alloc_has_victim, vb_alloc_valid_o |-> vb_free_valid_i, clk_i, rst_ni)
+  `HWD_ASSERT(a_want_without_entry, vb_want_o |-> !vb_free_valid_i, clk_i, rst_ni)
   `HWD_ASSERT(a_victim_not_busy,
               t2_valid_i && t2_tag_o.valid && (t2_op_i.kind == OpPort) && !hit
               |-> !way_busy[vic_way], clk_i, rst_ni)
