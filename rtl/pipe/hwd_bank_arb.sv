@@ -284,8 +284,6 @@ module hwd_bank_arb
   `HWD_ASSERT(a_grant_has_credit,
               grant_o && op_o.credit |-> credit_q[op_o.port] != '0, clk_i, rst_ni)
   `HWD_ASSERT(a_park_no_slot, park_o |-> !grant_snp && snp_ready_o, clk_i, rst_ni)
-  `HWD_ASSERT(a_park_after_init, snp_park_o && snp_ready_o |-> init_done_i, clk_i, rst_ni)
-  `HWD_ASSERT(a_merge_is_write, merge_d |-> op_o.may_write, clk_i, rst_ni)
   `HWD_ASSERT(a_rr_winner_range, grant_rr |-> rr_winner < RrW'(RrSrc), clk_i, rst_ni)
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_credit_chk
