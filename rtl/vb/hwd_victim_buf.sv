@@ -267,7 +267,7 @@ module hwd_victim_buf
   // the other banks in an order that rotates every cycle. When no entry is
   // left, a wanting bank takes the offer of a bank that does not want one.
   // Only the allocation pulses are late in the cycle, and they only steer
-  // the final selects.
+  // the ranks and the final selects.
   logic     [NumBanks-1:0]               want_q;
   logic     [NumBanks-1:0]               want_d;
   logic     [NumBanks-1:0][WantAgeW-1:0] want_age_q;
@@ -284,6 +284,7 @@ module hwd_victim_buf
   logic     [NumBanks-1:0]               cand_valid;
   vic_idx_t [NumBanks-1:0]               cand_idx;
   logic     [NumBanks-1:0]               lacking;
+  logic     [NumBanks-1:0]               need;
   logic     [NumBanks-1:0][RankW-1:0]    rank;
   logic     [RankW-1:0]                  lacking_count;
   logic     [RankW-1:0]                  cand_count;
@@ -323,11 +324,13 @@ module hwd_victim_buf
     end
   end
 
-  // candidate rank of each bank
+  // Candidate rank of each bank that needs an entry. Wanting banks rank
+  // first, and a bank needs one when it has no offer or allocates now.
   always_comb begin
     lacking_count = '0;
     for (int b = 0; b < NumBanks; b++) begin
       lacking[b]    = want_q[b] && !offer_valid_q[b];
+      need[b]       = !offer_valid_q[b] || alloc_valid_i[b];
       lacking_count = lacking_count + RankW'(lacking[b]);
     end
     for (int b = 0; b < NumBanks; b++) begin
@@ -337,7 +340,7 @@ module hwd_victim_buf
             (BankW'(k) <= BankW'(b) - want_ptr_q)) begin
           rank[b] = rank[b] + 1'b1;
         end
-        if (!lacking[b] && !lacking[BankW'(b - k)] &&
+        if (!lacking[b] && need[BankW'(b - k)] && !lacking[BankW'(b - k)] &&
             (BankW'(k) <= BankW'(b) - rotate_q)) begin
           rank[b] = rank[b] + 1'b1;
         end
@@ -379,7 +382,7 @@ module hwd_victim_buf
       end else if (steal_done && (steal_dst == BankW'(b))) begin
         offer_valid_d[b] = 1'b1;
         offer_idx_d[b]   = offer_idx_q[steal_src];
-      end else if (!offer_valid_q[b] || alloc_valid_i[b]) begin
+      end else if (need[b]) begin
         offer_valid_d[b] = (r < RankW'(NumBanks)) && cand_valid[r[BankW-1:0]];
         offer_idx_d[b]   = cand_idx[r[BankW-1:0]];
       end
