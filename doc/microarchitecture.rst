@@ -318,24 +318,26 @@ Pipeline and victim buffer
 --------------------------
 
 Each bank searches the victim buffer combinationally with its registered T1
-address. The buffer offers four distinct free entries, one per bank, and a
-bank allocates its entry at T2. The line follows from the data array two
-cycles later. The entry sends CleanEvict (E) or DirtyEvict (M), answers
-WritePull with the line and all 64 byte enables, and frees on Cmp with a
-release pulse. A snoop answered from an entry with data has the line copied
-from the entry into its slot's buffer line in the cycle after its T2, so a
-later release of the entry cannot change the data it sends. On D2H Data,
-snoop data has strict priority over pull data.
+address. The buffer offers four distinct free entries, one per bank. A bank
+keeps its offered entry until it allocates it at T2, and then gets another
+from the free entries offered to nobody. The line follows from the data
+array two cycles later. The entry sends CleanEvict (E) or DirtyEvict (M),
+answers WritePull with the line and all 64 byte enables, and frees on Cmp
+with a release pulse. A snoop answered from an entry with data has the line
+copied from the entry into its slot's buffer line in the cycle after its T2,
+so a later release of the entry cannot change the data it sends. On D2H
+Data, snoop data has strict priority over pull data.
 
 A bank that refuses a port request or a flush op for want of a victim entry
-pulses ``vb_want``. The buffer keeps a want flag per bank and, while fewer free
-entries than wanting banks exist, holds each free entry for one wanting bank
-in round-robin order instead of rotating it over all banks. A held entry is
-offered only to its bank until that bank allocates an entry or 64 cycles
-pass with no further refusal from it. The refused request is retried after
-the release's retry kick, so it finds its entry held. A concurrent assertion
-checks that a bank with its want flag set allocates an entry within 64
-cycles of an entry being held for it, unless it drops its want.
+pulses ``vb_want``. The buffer keeps a want flag per bank, which lasts until
+the bank allocates an entry or 64 cycles pass with no further refusal from
+it. Free entries go to wanting banks without an offer first, in round-robin
+order. When none is left, a wanting bank takes the entry offered to a bank
+that does not want one. A held entry is offered only to its bank. The bank
+kicks its retry lists when an entry is offered to it after a refusal,
+so the refused request finds its entry held. A concurrent assertion checks
+that a bank with its want flag set allocates an entry within 64 cycles of
+an entry being held for it, unless it drops its want.
 
 Ownership Reads
 ===============
