@@ -26,17 +26,25 @@ clock on ASAP7.
 
 - Four AXI4 slave ports, 256-bit data, 16 IDs, INCR, WRAP and FIXED bursts,
   narrow and unaligned transfers, per-ID R and B order, SLVERR for GO-I.
+- Ownership reads: a per-port bit of `PORT_CTRL` makes allocating reads send
+  RdOwn and install E or M. E lines leave by CleanEvict.
 - Four address-interleaved banks, each with a five-stage lookup pipeline
-  (A, T1, T2, D1, D2), 16-way tags and MESI state in ASAP7 macros, tree
-  pseudo-LRU, snoops ahead of device requests.
+  (A, T1, T2, D1, D2), 16-way tags and MESI state with the chain pointer in
+  ASAP7 macros, tree pseudo-LRU, snoops ahead of device requests.
 - 256 device request trackers with same-line chains, GO and data halves
-  matched in any order on two data lanes.
-- 32 snoop slots that park on trackers that hold their GO, a 16-line victim
-  buffer with the WritePull write flow and snoop hits.
+  matched in any order on two data lanes, a host half array per bank so that
+  write completions write whole lines, and 16 commit lines per bank.
+- 32 snoop slots, each with its own data line. A snoop to a line whose
+  tracker owns it parks at presentation and is answered by that tracker's
+  completion in the same pipeline pass.
+- A 16-line victim buffer with the WritePull write flow, snoop hits and
+  entries held for banks refused for want of one.
 - Link credit counters on all six channels, H2D FIFOs of 32 requests, 32
   responses and two lanes of 32 data halves.
 - APB registers with flush-all and flush-by-range, an error log per
   protocol violation class, and an interrupt.
+- Concurrent assertions on every unit handshake and on the top-level ports
+  (credits, AXI and APB handshakes), on in every test.
 
 The interface is specified in `doc/interface.rst`, the internals in
 `doc/microarchitecture.rst`, and the plan's review findings in
@@ -53,6 +61,7 @@ synthesis the OpenROAD flow scripts with the ASAP7 platform (`$FLOW_HOME`).
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop or a conflicting driver |
 | `make test` | builds the top-level and unit testbenches and runs every test on its fixed seed; tests listed as known issues are reported and do not fail the run |
 | `make model` | the two rumur protocol models (outside CI) |
+| `make mutants` | plants each mutant of `dv/mutants/mutants.tsv` in a copy of the RTL and runs its test (outside CI, see known issues) |
 | `make synth` | ASAP7 synthesis and slow-corner timing (outside CI) |
 
 The test command that CI runs is `make lint elab test` (through `.ci/run`).
