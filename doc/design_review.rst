@@ -64,7 +64,7 @@ unless named as unit tests, and models are those of ``make model``.
      - Misses snoop bound
      - Snoops rank above completions, except a completion that a parked snoop
        waits on. Other completions get one slot in four while snoops wait.
-     - ``race_snoop_load`` (fails on seed 4, see known issues)
+     - ``race_snoop_load`` (seeds 1 and 4)
    * - R4
      - All snoop slots are live and the host sends a snoop without a credit.
        A credit returned for the dropped message leaves the host one credit
@@ -122,7 +122,7 @@ unless named as unit tests, and models are those of ``make model``.
      - Snoop progress
      - A parked snoop gives its data buffer line back and takes one again
        when it is presented.
-     - snoop engine unit test ``park8``; ``race_park8`` (fails the bound, see known issues)
+     - snoop engine unit tests ``park8`` and ``park_answer``; ``race_park8``
    * - R11
      - H2D FIFOs of 16 responses and 32 halves hold the full data rate only
        for a credit loop of 17 cycles.
@@ -167,7 +167,7 @@ unless named as unit tests, and models are those of ``make model``.
      - A write replay that hits E or M counts as having its GO. It requests
        its resend at once, and snoops to the line park on it until its
        completion retires.
-     - ``race_chain_replay_m`` (its replay did not find the line in M on the seeds run); message model
+     - ``race_chain_replay_m`` (its timing check is a known issue); message model
    * - S5
      - Two same-ID writes to one line: the older is refused at T2 while the
        younger is in T1, and the younger is accepted a cycle later when a
@@ -186,7 +186,7 @@ unless named as unit tests, and models are those of ``make model``.
      - Ordinary completions get no slot while the bank's snoop queue holds
        more than eight snoops. The bound is recomputed in the
        microarchitecture document.
-     - ``race_bound_bubbles`` (fails the bound, see known issues)
+     - ``race_bound_bubbles``
    * - M1
      - A non-allocating read finds its line busy after an earlier write to
        the line has committed and been acknowledged. RdCurr marks no line,
