@@ -571,6 +571,8 @@ int ref_snoop_rsp(int uqid, int rsp, long long t) {
   if (l->evict_live && !l->evict_pulled && (rsp == RSP_I_HIT_SE || rsp == RSP_I_FWD_M))
     l->evict_taken = 1;
   if (s->op == SNP_INV) lose_to(l, PERM_I, t);
+  /* a silently dropped S copy shows as RspIHitI, also to SnpCur */
+  if (s->op == SNP_CUR && rsp == RSP_I_HIT_I) lose_to(l, PERM_I, t);
   if (s->op == SNP_DATA) {
     if (rsp == RSP_I_HIT_I || rsp == RSP_I_HIT_SE || rsp == RSP_I_FWD_M)
       lose_to(l, PERM_I, t);

@@ -375,6 +375,38 @@
     check(u_host.count_op(line_p, D2hRdOwn) == 2, "write to the S line did not send RdOwn");
     race_read(3, line_p);
     race_check_equal(race_rd_line[3], value_p, "read after the upgrade");
+
+    // owned reads chained behind a write and behind an owned read replay as hits
+    own_chain_case(set_line(3, 32, 0), 1'b1);
+    own_chain_case(set_line(0, 33, 0), 1'b0);
+  endtask
+
+  task automatic own_chain_case(longint line, bit behind_write);
+    line_t  value = u_host.mem_get(line);
+    longint mask  = 0;
+    int     cqid;
+    string  what  = behind_write ? "owned read chained behind a write"
+                                 : "owned read chained behind an owned read";
+    u_host.hold(line, 1'b1);
+    if (behind_write) race_write(1, 6, line * LineBytes + 16, 0, 3, 1'b0, value, mask);
+    else read(0, mk(6, line * LineBytes));
+    wait_head(line, cqid);
+    race_rd_beats[0] = 0;
+    read(0, mk(7, line * LineBytes));
+    clocks(60);
+    check(race_requests(line) == 1, {what, ": request sent for a busy line"});
+    u_host.script_grant(cqid, MesiE);
+    u_host.script_go(cqid);
+    u_host.script_half(cqid, 0);
+    u_host.script_half(cqid, 1);
+    u_host.hold(line, 1'b0);
+    wait_idle();
+    check(race_requests(line) == 1, {what, ": replay on a valid line sent a request"});
+    check(race_errors() == 0, {what, ": access returned SLVERR"});
+    race_check_equal(race_rd_line[0], value, {what, ": read data"});
+    if (behind_write) snoop_and_check(line, SnpData, RspSFwdM, {what, ": line left in M"});
+    else snoop_and_check(line, SnpCur, RspVHitV, {what, ": line left in E"});
+    race_check_equal(u_host.mem_get(line), value, {what, ": host copy"});
   endtask
 
   // ===========================================================================
