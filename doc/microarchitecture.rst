@@ -341,9 +341,10 @@ it. Free entries go to wanting banks without an offer first, in round-robin
 order. When none is left, a wanting bank takes the entry offered to a bank
 that does not want one. A held entry is offered only to its bank. The bank
 kicks its retry lists when an entry is offered to it after a refusal,
-so the refused request finds its entry held. A concurrent assertion checks
-that a bank with its want flag set allocates an entry within 64 cycles of
-an entry being held for it, unless it drops its want.
+so the refused request finds its entry held. An entry can be offered in the
+cycle after the want pulse, so a bank may hold it unused for all 64 cycles of
+its want. A concurrent assertion checks that a bank never holds an unused
+entry with its want flag set for more than 64 cycles.
 
 Ownership Reads
 ===============

@@ -614,8 +614,9 @@ module hwd_victim_buf
                   clk_i, rst_ni)
     end
 
-    // A bank that wants an entry and holds one must use it, unless its want
-    // lapses. The count runs while the entry is held and the want is set.
+    // A bank may hold an unused entry for the whole 64 cycles of its want,
+    // because the entry can be offered in the cycle after the want pulse.
+    // The check therefore applies only while the want is still set.
 `ifndef SYNTHESIS
     logic [WantAgeW:0] hold_age_q;
 
@@ -631,7 +632,9 @@ module hwd_victim_buf
       end
     end
 
-    `HWD_ASSERT(a_held_entry_used, hold_age_q < (WantAgeW + 1)'(WantHold), clk_i, rst_ni)
+    `HWD_ASSERT(a_held_entry_used,
+                want_q[b] && offer_valid_q[b] |-> hold_age_q < (WantAgeW + 1)'(WantHold),
+                clk_i, rst_ni)
 `endif
   end
 
