@@ -109,7 +109,6 @@ and `dv/unit/known_issues.txt`, so they are reported without failing CI.
 
 | Issue | Reason |
 |---|---|
-| `uc5_flush_traffic_own` fails on the assertion `a_held_entry_used` | an entry held for a bank that wants a victim entry is not allocated within 64 cycles in bank 1, during a flush under ownership-read traffic; the cause is not yet found |
 | `race_chain_replay_m` fails its timing check | in 20 of 54 cases the snoop is answered as fast as on an idle line, so the test cannot show that it waited on the owned replay; its window was set on the previous snoop path (data matches the reference model in every case) |
 | A stream of chained write commits on owned lines can miss the snoop bound | such a commit merges over its way and costs a second bank cycle; a snoop parked on the last of 32 in one bank would wait about 46 cycles (computed in the microarchitecture document, no test) |
 | The snoop bound for queued snoops holds with no margin | with all 32 slots in one bank the computed worst case is 40 cycles, which counts one tag write or merge bubble granted before the queue formed |
