@@ -83,7 +83,7 @@ Targets are those of the requirements.
 | Forwarded data after its response, in every snoop bound test | 8 cycles | 2 cycles | `make test` (`race_snoop_load`, `race_park8`, `race_bound_bubbles`) |
 | Flush by range under traffic: lines lost, left owned, written twice | 0 | 0, 0, 0 (16 owned lines written back or forwarded) | `make test` (`uc5_flush_traffic`) |
 | Protocol models, states explored without error | no error | 1,629,711, 866,677, 916,852 and 385,566 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
-| `make test` wall time, 8 cores | 10 minutes | 271 s (top-level and unit suites in parallel) | `make test` through `.ci/run` |
+| `make test` wall time, 8 cores | 10 minutes | 275 s (top-level and unit suites in parallel) | `make test` through `.ci/run` |
 
 Synthesis of the whole design did not finish (see known issues), so timing
 was taken unit by unit with `make synth DESIGN_NAME=<unit>` (ASAP7, slow
