@@ -96,7 +96,7 @@ previous revision.
 | `hwd_bank_pipe` | 31,219 | 13,682 | 3 fakeram7_256x256, 6 fakeregfile_128x64 | +540 |
 | `hwd_data_array` | 132,047 | 105,606 | 32 fakeram7_256x256, 8 fakeregfile_64x64 | +943 |
 | `hwd_trk_slice` | 84,481 | 9,893 | none | +259 |
-| `hwd_axi_port` | 167,522 | 26,121 | 16 fakeregfile_64x64 | -8,456 |
+| `hwd_axi_port` | 166,712 | 26,115 | 16 fakeregfile_64x64 | +149 |
 | `hwd_victim_buf` | 121,868 | 14,167 | none | +107 |
 | `hwd_snoop_eng` | 201,652 | 25,666 | none | +615 |
 | `hwd_chan_ctrl` | 37,264 | 6,876 | 8 fakeregfile_64x64 | +436 |
@@ -112,7 +112,6 @@ and `dv/unit/known_issues.txt`, so they are reported without failing CI.
 | `race_chain_replay_m` fails its timing check | in 20 of 54 cases the snoop is answered as fast as on an idle line, so the test cannot show that it waited on the owned replay; its window was set on the previous snoop path (data matches the reference model in every case) |
 | A stream of chained write commits on owned lines can miss the snoop bound | such a commit merges over its way and costs a second bank cycle; a snoop parked on the last of 32 in one bank would wait about 46 cycles (computed in the microarchitecture document, no test) |
 | The snoop bound for queued snoops holds with no margin | with all 32 slots in one bank the computed worst case is 40 cycles, which counts one tag write or merge bubble granted before the queue formed |
-| `hwd_axi_port` misses 2,604 ps by 8,456 ps before placement | an unbuffered high-fanout net from the read buffer's fill landing count; the figure predates the read buffer split of this revision, which was not synthesized again |
 | `hwd_victim_buf` has 107 ps of slack before placement | the combinational search output that each bank reads at T1; it may fail after placement |
 | Synthesis of the whole design did not finish | gate mapping of about 594 modules at about one minute each did not finish in the time available; figures are per unit |
 | Mutants are not in CI | `make mutants` runs, but on the previous RTL 10 of 30 rows survived and two ended on the wall clock; the table was redrawn for the changed lines (seed 2) and has not been run in full on this revision |
