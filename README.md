@@ -87,9 +87,11 @@ Targets are those of the requirements.
 
 Synthesis of the whole design did not finish (see known issues), so timing
 was taken unit by unit with `make synth DESIGN_NAME=<unit>` (ASAP7, slow
-corner, 2,604 ps, before placement). The figures below are for this
-revision's RTL of each unit except `hwd_chan_ctrl`, whose figure is from the
-previous revision.
+corner, 2,604 ps, before placement). The figures below were taken during
+this revision's development: `hwd_axi_port`, `hwd_data_array`,
+`hwd_trk_slice` and `hwd_snoop_eng` on their final RTL, `hwd_bank_pipe` and
+`hwd_victim_buf` before their last changes to the retry kick and the victim
+entry offers, and `hwd_chan_ctrl` on the previous revision.
 
 | Unit | Cells | Area (um2) | Macros | Worst slack (ps) |
 |---|---|---|---|---|
