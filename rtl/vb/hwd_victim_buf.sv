@@ -427,17 +427,42 @@ module hwd_victim_buf
   // Search and snoop read
   // ===========================================================================
 
+  // Live addresses are unique, so at most one entry matches and the fields
+  // are an and-or over the match vector instead of a priority pick and a mux
+  // behind the compare. Entry 0 stands in when no other entry matches, which
+  // gives the same fields on a miss as the priority pick did.
+  vic_vec_t [NumBanks-1:0] match;
+  vic_vec_t [NumBanks-1:0] field_sel;
+
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      vic_vec_t match;
+      vic_idx_t   idx;
+      logic [1:0] state;
+      logic       pulled;
+      logic       taken;
+
       for (int i = 0; i < NumVictims; i++) begin
-        match[i] = valid_q[i] && (addr_q[i] == search_addr_i[b]);
+        match[b][i] = valid_q[i] && (addr_q[i] == search_addr_i[b]);
       end
-      search_o[b].hit    = |match;
-      search_o[b].idx    = first_set(match);
-      search_o[b].state  = state_q[search_o[b].idx];
-      search_o[b].pulled = pulled_q[search_o[b].idx];
-      search_o[b].taken  = taken_q[search_o[b].idx];
+      field_sel[b]    = match[b];
+      field_sel[b][0] = ~|match[b][NumVictims-1:1];
+
+      idx    = '0;
+      state  = '0;
+      pulled = 1'b0;
+      taken  = 1'b0;
+      for (int i = 0; i < NumVictims; i++) begin
+        idx    |= {VicIdxW{match[b][i]}} & vic_idx_t'(i);
+        state  |= {2{field_sel[b][i]}} & state_q[i];
+        pulled |= field_sel[b][i] & pulled_q[i];
+        taken  |= field_sel[b][i] & taken_q[i];
+      end
+
+      search_o[b].hit    = |match[b];
+      search_o[b].idx    = idx;
+      search_o[b].state  = mesi_e'(state);
+      search_o[b].pulled = pulled;
+      search_o[b].taken  = taken;
     end
   end
 
@@ -608,6 +633,7 @@ module hwd_victim_buf
                 clk_i, rst_ni)
     `HWD_ASSERT(a_snoop_live, snoop_valid_i[b] |-> valid_q[snoop_i[b].idx], clk_i, rst_ni)
     `HWD_ASSERT(a_offer_free, free_valid_o[b] |-> !valid_q[free_idx_o[b]], clk_i, rst_ni)
+    `HWD_ASSERT_ONEHOT0(a_search_onehot, match[b], clk_i, rst_ni)
     for (genvar c = b + 1; c < NumBanks; c++) begin : g_pair
       `HWD_ASSERT(a_offers_distinct,
                   free_valid_o[b] && free_valid_o[c] |-> free_idx_o[b] != free_idx_o[c],
