@@ -14,6 +14,7 @@ module hwd_trk_slice_tb;
   localparam int unsigned IdleLimit = 3000;
   localparam int unsigned T2Distance = 2;
   localparam int unsigned UnparkedLines = 8;
+  localparam int unsigned PickSettle = 4;
 
   typedef enum int {
     PlanIssue,
@@ -238,6 +239,16 @@ module hwd_trk_slice_tb;
   int                         retire_log         [         $];
   int                         parked_answers;
 
+  // D2H issue order
+  int                         issue_log          [         $];
+  longint                     ready_since        [TrkPerBank];
+  bit          [TrkPerBank-1:0] passed_by        [TrkPerBank];
+  bit                         turn_failed        [TrkPerBank];
+  longint                     req_offer_start;
+  int                         fair_checks;
+  int                         worst_wait;
+  bit                         auto_answer;
+
   bit                         alloc_req;
   int                         alloc_done_idx;
   bit                         release_with_alloc;
@@ -393,8 +404,9 @@ module hwd_trk_slice_tb;
       return;
     end
 
-    // the pipeline allocates exactly the index offered in this cycle
-    if (alloc_req && free_valid) begin
+    // The pipeline allocates exactly the index offered in this cycle. An
+    // allocation is a T2 event, so it waits while an op is at T2.
+    if (alloc_req && free_valid && !(t2_pending.size() > 0 && t2_pending[0].due <= cycle)) begin
       alloc_valid    = 1'b1;
       alloc          = alloc_next;
       alloc.idx      = free_idx;
@@ -613,6 +625,7 @@ module hwd_trk_slice_tb;
     end
     if (req_valid_q && !req_ready_q && (!req_valid || req != req_q))
       fail("d2h_req dropped or changed before ready");
+    if (req_valid && !(req_valid_q && !req_ready_q)) req_offer_start = cycle;
     for (int p = 0; p < NumPorts; p++) begin
       if (resend_valid_q[p] && !resend_ready_q[p]) begin
         resend_req_t held = resend_q;
@@ -768,6 +781,40 @@ module hwd_trk_slice_tb;
       if (t >= 0 && !model[t].parked && !(retire_valid && retire_idx == trk_idx_t'(t))) n++;
     end
     return n;
+  endfunction
+
+  // ===========================================================================
+  // D2H issue order
+  // ===========================================================================
+
+  // Trackers issue round robin by index, so a tracker that waits ready sees
+  // every other index issue at most once before its own turn. An offer may
+  // be picked from readiness up to PickSettle cycles old, so only offers
+  // that start later than that count against a waiting tracker.
+  function automatic void check_issue_turn(int idx);
+    for (int t = 0; t < TrkPerBank; t++) begin
+      if (t == idx || ready_since[t] < 0 || req_offer_start < ready_since[t] + PickSettle) continue;
+      fair_checks++;
+      if (passed_by[t][idx] && !turn_failed[t]) begin
+        fail($sformatf("tracker %0d issued twice while tracker %0d waited ready since cycle %0d",
+                       idx, t, ready_since[t]));
+        turn_failed[t] = 1'b1;
+      end
+      passed_by[t][idx] = 1'b1;
+      if ($countones(passed_by[t]) > worst_wait) worst_wait = $countones(passed_by[t]);
+    end
+  endfunction
+
+  function automatic void track_ready();
+    for (int i = 0; i < TrkPerBank; i++) begin
+      bit ready = model[i].live && model[i].may_issue && !model[i].issued;
+      if (!ready) ready_since[i] = -1;
+      else if (ready_since[i] < 0) begin
+        ready_since[i] = cycle;
+        passed_by[i]   = '0;
+        turn_failed[i] = 1'b0;
+      end
+    end
   endfunction
 
   // ===========================================================================
@@ -964,7 +1011,10 @@ module hwd_trk_slice_tb;
         if (fire_req_v.addr != model[i].a.addr)
           fail($sformatf("D2H address wrong for tracker %0d", i));
         model[i].issued = 1'b1;
+        if (auto_answer) answer_issue(i);
       end
+      check_issue_turn(i);
+      issue_log.push_back(i);
       issue_count[i]++;
       progress = 1;
     end
@@ -1121,6 +1171,7 @@ module hwd_trk_slice_tb;
       progress = 1;
     end
 
+    track_ready();
     if (progress) last_progress = cycle;
   endtask
 
@@ -1200,6 +1251,8 @@ module hwd_trk_slice_tb;
     err_expected.delete();
     for (int k = 0; k < CommitDepth; k++) commit_owner[k] = -1;
     for (int i = 0; i < TrkPerBank; i++) eligible_q[i] = 1'b0;
+    for (int i = 0; i < TrkPerBank; i++) ready_since[i] = -1;
+    issue_log.delete();
     alloc_req          = 1'b0;
     dpark_req          = 1'b0;
     release_req        = 1'b0;
@@ -2335,6 +2388,126 @@ module hwd_trk_slice_tb;
     check_live_count("after reset");
   endtask
 
+  // host answers a request as soon as it is sent
+  task automatic answer_issue(int idx);
+    d2h_req_op_e opcode = model[idx].opcode;
+    if (opcode != D2hRdCurr) send_go(idx, (opcode == D2hRdShared) ? MesiS : MesiE);
+    if (opcode != D2hRdOwnNoData) begin
+      send_half(idx, 0);
+      send_half(idx, 1);
+    end
+  endtask
+
+  // Retire an issued read of a full slice and allocate again, which must
+  // land on the same index. Buffer lines 16 and up keep clear of the fill.
+  task automatic reuse(int idx, bit vb_wait, int vb_idx);
+    int t;
+    send_go(idx, MesiS);
+    send_half(idx, 0);
+    send_half(idx, 1);
+    wait_free(idx);
+    do_alloc(D2hRdShared, 0, 1, 0, -1, vb_wait, vb_idx, pick_addr(idx), idx % NumPorts,
+             16 + idx / NumPorts, t);
+    if (t != idx) fail($sformatf("allocation took tracker %0d, the only free one is %0d", t, idx));
+  endtask
+
+  // Tracker last issues alone, then every tracker of ready wakes in one cycle
+  // on the release of one victim entry. A tracker of ready may equal last,
+  // which then issues again from a new allocation on its index.
+  task automatic issue_turn(int last, int ready[$], int vb_idx);
+    int expected[$];
+    int n = 0;
+    foreach (ready[k]) if (ready[k] != last) reuse(ready[k], 1, vb_idx);
+    reuse(last, 0, 0);
+    wait_issued(last);
+    foreach (ready[k]) if (ready[k] == last) reuse(last, 1, vb_idx);
+    tick(10);
+    if (issue_log.size() == 0 || issue_log[$] != last) begin
+      fail($sformatf("tracker %0d was not the last to issue", last));
+      return;
+    end
+
+    issue_log.delete();
+    release_req  = 1'b1;
+    release_next = vic_idx_t'(vb_idx);
+    while (issue_log.size() < ready.size()) begin
+      tick();
+      if (++n > 200) break;
+    end
+    expected = ready;
+    expected.sort() with ((item - last - 1 + TrkPerBank) % TrkPerBank);
+    if (issue_log != expected)
+      fail($sformatf("after tracker %0d, ready trackers %s issued as %s, expected %s", last,
+                     list(ready), list(issue_log), list(expected)));
+  endtask
+
+  function automatic string list(int items[$]);
+    string text = "";
+    foreach (items[k]) text = {text, (k > 0) ? " " : "", $sformatf("%0d", items[k])};
+    return text;
+  endfunction
+
+  // round robin issue order by index, the pick starting after the last issue
+  task automatic test_fair();
+    int idx[$];
+    int opened;
+
+    // full slice of reads waiting for their GO
+    req_ready_pct = 100;
+    for (int n = 0; n < TrkPerBank; n++) begin
+      int t;
+      do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(n), n % NumPorts, n / NumPorts, t);
+      idx.push_back(t);
+    end
+    foreach (idx[n]) wait_issued(idx[n]);
+
+    issue_turn(10, '{3, 12}, 1);
+    issue_turn(10, '{3, 10, 12}, 2);
+    issue_turn(62, '{0, 40, 62, 63}, 3);
+    issue_turn(0, '{0, 1, 63}, 4);
+    issue_turn(33, '{5, 32, 34, 60}, 5);
+    for (int i = 0; i < TrkPerBank; i++)
+      if (model[i].live) begin
+        send_go(i, MesiS);
+        send_half(i, 0);
+        send_half(i, 1);
+      end
+    wait_quiet();
+
+    // continuous demand with the slice full and requests taken slowly
+    req_ready_pct = 35;
+    auto_answer   = 1'b1;
+    opened        = fair_checks;
+    for (int n = 0; n < 1500; n++) begin
+      int t;
+      int port;
+      int line;
+      bit curr = chance(30);
+      free_line(port, line);
+      do_alloc(curr ? D2hRdCurr : D2hRdShared, 0, !curr, 0, -1, 0, 0, pick_addr(n), port, line, t);
+    end
+    wait_quiet();
+    auto_answer = 1'b0;
+    if (fair_checks == opened) fail("no issue was checked against a waiting tracker");
+    $display("fair: %0d turn checks, at most %0d other trackers issued ahead of a waiting one",
+             fair_checks, worst_wait);
+    check_live_count("after fair");
+  endtask
+
+  // a read buffer line that no live read holds
+  function automatic void free_line(output int port, output int line);
+    for (int c = $urandom_range(255), n = 0; n < 256; c = (c + 1) % 256, n++) begin
+      bit used = 0;
+      port = c % NumPorts;
+      line = c / NumPorts;
+      for (int i = 0; i < TrkPerBank; i++)
+        if (model[i].live && !model[i].a.write && model[i].a.port == port &&
+            model[i].a.buf_idx == buf_idx_t'(line))
+          used = 1;
+      if (!used) return;
+    end
+  endfunction
+
   // random mix with backpressure everywhere
   task automatic test_random();
     req_ready_pct    = 40;
@@ -2389,11 +2562,16 @@ module hwd_trk_slice_tb;
     probe_override     = 0;
     probe_hits         = 0;
     query_override     = 0;
+    auto_answer        = 0;
+    fair_checks        = 0;
+    worst_wait         = 0;
+    req_offer_start    = 0;
     flush              = '0;
     for (int i = 0; i < TrkPerBank; i++) begin
       model[i].live = 0;
       model[i].succ = -1;
       model[i].plan = PlanIssue;
+      ready_since[i] = -1;
     end
 
     rst_n = 1'b0;
@@ -2420,6 +2598,7 @@ module hwd_trk_slice_tb;
       "rate":         test_rate();
       "reset":        test_reset();
       "random":       test_random();
+      "fair":         test_fair();
       default:        fail({"unknown test ", test_name});
     endcase
 
