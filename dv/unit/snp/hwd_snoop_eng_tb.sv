@@ -15,6 +15,7 @@ module hwd_snoop_eng_tb;
   localparam int unsigned D2Distance = 2;
   localparam int unsigned RspDelayMax = 4;
   localparam int unsigned DataDelayMax = 3;
+  localparam int unsigned DupLimit = 8;
 
   typedef enum int {
     OutNone,
@@ -114,6 +115,9 @@ module hwd_snoop_eng_tb;
     bit          data_sent;
     bit          done;
     int          slot;
+    longint      presented_at;
+    longint      done_at;
+    bit          overlap_seen;
   } snoop_t;
 
   snoop_t      snoops           [           $];
@@ -152,6 +156,7 @@ module hwd_snoop_eng_tb;
   int          err_dup_expected [           $];
   int          data_ok;
   int          worst_latency;
+  int          worst_gap;
 
   typedef struct {
     longint  due;
@@ -432,6 +437,17 @@ module hwd_snoop_eng_tb;
     if (data_valid_q && !data_ready_q && (!data_valid || data != data_q))
       fail("d2h_data dropped or changed before ready");
 
+    // one snoop per line at the banks, from presentation until its slot frees
+    for (int b = 0; b < NumBanks; b++)
+      if (op_valid[b])
+        foreach (snoops[k])
+          if (snoops[k].presented && !snoops[k].done && snoops[k].msg.addr == op[b].addr &&
+              !snoops[k].overlap_seen) begin
+            fail($sformatf("bank %0d presents a snoop to %h while uqid %0d to that line is live",
+                           b, op[b].addr, snoops[k].msg.uqid));
+            snoops[k].overlap_seen = 1;
+          end
+
     for (int b = 0; b < NumBanks; b++)
       if (op_valid[b] && op[b].sdb_idx != sdb_idx_t'(op[b].slot))
         fail($sformatf("bank %0d presents slot %0d with snoop data line %0d", b, op[b].slot,
@@ -505,6 +521,9 @@ module hwd_snoop_eng_tb;
       s.data_sent   = 0;
       s.done        = 0;
       s.slot        = -1;
+      s.presented_at = 0;
+      s.done_at     = 0;
+      s.overlap_seen = 0;
       s.bank        = fire_req_v.addr[BankW-1:0];
       s.accepted    = cycle;
       s.trk         = -1;
@@ -559,7 +578,8 @@ module hwd_snoop_eng_tb;
               o.slot,
               o.sdb_idx
           );
-        snoops[s].presented = 1;
+        snoops[s].presented    = 1;
+        snoops[s].presented_at = cycle;
         if (fire_park[b]) park_snoop(s);
         else begin
           snoops[s].in_pipe = 1;
@@ -705,7 +725,8 @@ module hwd_snoop_eng_tb;
   endfunction
 
   function automatic void finish_snoop(int s);
-    snoops[s].done = 1;
+    snoops[s].done    = 1;
+    snoops[s].done_at = cycle;
     completed++;
   endfunction
 
@@ -988,6 +1009,110 @@ module hwd_snoop_eng_tb;
     if (err_dup_expected.size() != 0) fail("ErrSnpDup not reported");
   endtask
 
+  // Two snoops to one line arrive back to back while the bank is not ready.
+  // The second waits while the first is held by the given outcome, and goes
+  // ahead soon after the first has sent its last message.
+  task automatic dup_pair(int b, int n, h2d_req_op_e opcode, outcome_e first, outcome_e again,
+                          string hold);
+    line_addr_t a = addr_in(b, n);
+    int         u = next_uqid;
+    int         older;
+    int         younger;
+    int         wait_n = 0;
+
+    op_ready_pct[b] = 0;
+    snoop(opcode, a, first, again, n % 64, n % NumVictims);
+    snoop(SnpInv, a, OutCache);
+    tick(12);
+    if (!by_uqid.exists(u) || !by_uqid.exists(u + 1)) begin
+      fail($sformatf("%s: snoops to %h not accepted", hold, a));
+      return;
+    end
+    older   = by_uqid[u];
+    younger = by_uqid[u + 1];
+
+    case (hold)
+      "data":   data_ready_pct = 0;
+      "rsp":    rsp_ready_pct = 0;
+      "victim": vb_valid[n%NumVictims] = 1'b0;
+      default:  hold_answer = 1'b1;
+    endcase
+    op_ready_pct[b] = 100;
+    tick(40);
+    if (!snoops[older].presented) fail($sformatf("%s: first snoop to %h not presented", hold, a));
+    if (snoops[older].done) fail($sformatf("%s: first snoop to %h finished while held", hold, a));
+    if (snoops[younger].presented)
+      fail($sformatf("%s: second snoop to %h presented while the first was live", hold, a));
+
+    data_ready_pct = 100;
+    rsp_ready_pct  = 100;
+    vb_valid[n%NumVictims] = 1'b1;
+    foreach (answer_queue[k]) answer_queue[k].due = cycle + 1;
+    hold_answer = 1'b0;
+    while (!snoops[younger].presented && wait_n < 200) begin
+      tick();
+      wait_n++;
+    end
+    if (!snoops[younger].presented)
+      fail($sformatf("%s: second snoop to %h never presented", hold, a));
+    else if (!snoops[older].done)
+      fail($sformatf("%s: second snoop to %h presented before the first finished", hold, a));
+    else if (snoops[younger].presented_at - snoops[older].done_at > DupLimit)
+      fail($sformatf("%s: second snoop to %h presented %0d cycles after the first finished", hold,
+                     a, snoops[younger].presented_at - snoops[older].done_at));
+    else if (snoops[younger].presented_at - snoops[older].done_at > worst_gap)
+      worst_gap = int'(snoops[younger].presented_at - snoops[older].done_at);
+    wait_all();
+  endtask
+
+  // a snoop to a line waits for the live snoop to that line, never longer
+  task automatic test_dup_hold();
+    line_addr_t a;
+    int         u;
+    int         later;
+
+    dup_pair(0, 2000, SnpData, OutCache, OutNone, "data");
+    dup_pair(1, 2001, SnpInv, OutNone, OutNone, "rsp");
+    dup_pair(2, 2002, SnpCur, OutVictim, OutNone, "victim");
+    dup_pair(3, 2003, SnpData, OutPark, OutCache, "park");
+    dup_pair(0, 2004, SnpInv, OutParkNow, OutNone, "park at presentation");
+
+    // three in a row, each behind the one before
+    a = addr_in(1, 2005);
+    u = next_uqid;
+    op_ready_pct[1] = 0;
+    snoop(SnpData, a, OutCache);
+    snoop(SnpInv, a, OutNone);
+    snoop(SnpCur, a, OutCache);
+    tick(12);
+    op_ready_pct[1] = 100;
+    wait_all();
+    for (int k = 1; k < 3; k++) begin
+      int older = by_uqid[u + k - 1];
+      int younger = by_uqid[u + k];
+      if (snoops[younger].presented_at <= snoops[older].done_at ||
+          snoops[younger].presented_at - snoops[older].done_at > DupLimit)
+        fail($sformatf("snoop %0d of three to %h presented %0d cycles after the one before finished",
+                       k + 1, a, snoops[younger].presented_at - snoops[older].done_at));
+      else if (snoops[younger].presented_at - snoops[older].done_at > worst_gap)
+        worst_gap = int'(snoops[younger].presented_at - snoops[older].done_at);
+    end
+
+    // a snoop to a line whose last snoop has gone waits for nothing
+    a = addr_in(2, 2006);
+    snoop(SnpData, a, OutCache);
+    wait_all();
+    u = next_uqid;
+    snoop(SnpData, a, OutNone);
+    wait_all();
+    later = by_uqid[u];
+    if (snoops[later].presented_at - snoops[later].accepted > DupLimit)
+      fail($sformatf("snoop to %h presented %0d cycles after acceptance, its line idle", a,
+                     snoops[later].presented_at - snoops[later].accepted));
+    $display("dup_hold: a second snoop to a line presented at most %0d cycles after the first finished",
+             worst_gap);
+  endtask
+
   // backlog above 8 queued snoops in one bank
   task automatic test_backlog();
     op_ready_pct[2] = 0;
@@ -1082,6 +1207,7 @@ module hwd_snoop_eng_tb;
     freed            = 0;
     completed        = 0;
     worst_latency    = 0;
+    worst_gap        = 0;
     data_ok          = 0;
     next_uqid        = 1;
     hold_answer      = 0;
@@ -1112,6 +1238,7 @@ module hwd_snoop_eng_tb;
       "park_answer": test_park_answer();
       "victim":      test_victim();
       "dup":         test_dup();
+      "dup_hold":    test_dup_hold();
       "backlog":     test_backlog();
       "random":      test_random();
       "rate":        test_rate();
