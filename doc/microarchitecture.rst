@@ -49,8 +49,8 @@ T1       tag and state out, 16-way compare, victim buffer search on the
 T2       decision, tracker and victim allocation, state row write, tag write
          queued, data op issued, tracker and snoop engine handshakes
 D1       data macro access in ``hwd_data_array``
-D2       line out of ``hwd_data_array`` to a port, the snoop data buffer or
-         the victim buffer
+D2       line out of ``hwd_data_array`` to a port, the snoop data buffer,
+         the victim buffer or the host half array
 =======  ===================================================================
 
 An idle read hit takes the cycles below, counted from AR acceptance.
@@ -117,15 +117,14 @@ The pipeline has exactly the interlocks below, all applied at A.
   write takes it for one cycle. Only a miss that installs a new line writes
   a tag. Chain handovers and completions write the state row alone, because
   the tracker pointer is held there.
-* One bubble after an op that may merge, because a merge holds its way's
-  macros for two cycles. A merge is known only at T2, so the bubble is taken
-  in the cycle after any op that may merge leaves A: a port write without
-  all 64 strobes, and the completion of a chained write that replayed on an
-  owned line. Only a write hit in E or M and the commit of a chained
-  write that replayed on an owned line merge over the data array. Every
-  other write completion writes a whole line (see the section on the host
-  half array).
-* One bubble when the oldest fill half has waited 4 cycles for its macro.
+* One bubble after a port write without all 64 strobes. Such a write
+  merges over its way when it hits a line in E or M, and a merge holds the
+  way's macros for two cycles. The hit is known only at T2, so the bubble is
+  taken in the cycle after the write leaves A. A write hit is the only op
+  that merges. Every write completion writes a whole line (see the section
+  on the host half array).
+* One bubble when the oldest fill half has waited 4 cycles for its macro or
+  for its host half array port.
 
 There is no wait for same-set data writes. Every data op reads or writes its
 way's macros at T2, in grant order, so a younger op already sees an older
@@ -178,7 +177,7 @@ written in cycles when their macro is not used by a pipeline op.
 After reset every bank writes all 256 sets of tag and state to invalid, which
 takes 256 cycles, before it grants any op. The host half array needs no
 initialization, because an entry is read only after both halves of its
-tracker have been written.
+tracker have been written or its replay has loaded the line.
 
 Host half array
 ---------------
@@ -189,13 +188,41 @@ read trackers go to the data macros as before. The two lanes can write both
 halves of a line in one cycle, and two halves of the same position wait one
 cycle in the fill queue.
 
+A chained write that replays on a line in E or M gets no halves from the
+host. Its replay reads the way at T2 instead, like a read hit, with the host
+half array as the data op's destination (``DstHost``) and the tracker index
+in the op. The line is written into the tracker's entry from the D2
+register. The entry then holds the line where another write holds the host's
+halves, and the line cannot change before the completion, because the
+tracker owns the line's chain from its replay on. The replay of a write with
+all 64 byte enables loads nothing.
+
 A write completion reads the host half array at T1 with its tracker index and
 the commit buffer line at T2. The line it writes is the resent bytes where
-their byte enables are set and the host's bytes elsewhere, so it is a whole
-line write (``DataWrite``) with no read of the macros and no merge bubble. A
-completion with all 64 byte enables (RdOwnNoData) ignores the array. Only a
-chained write that replayed on a line in E or M has no host halves, and it
-merges over the way with one bubble.
+their byte enables are set and the entry's bytes elsewhere, so it is a whole
+line write (``DataWrite``) with no read of the macros and no merge bubble.
+This holds for every write completion. A completion with all 64 byte enables
+(RdOwnNoData, or a full line that replayed on E or M) ignores the array.
+
+The array's ports are used as listed below.
+
+=====================  =========================================  ========
+Port                   User                                       Cycle
+=====================  =========================================  ========
+write, one per half    H2D Data lanes, through the fill queue     any
+write, both halves     load of a write that replayed on E or M    D2
+read                   write completion                           T1
+=====================  =========================================  ========
+
+The load takes both write ports for one cycle and goes ahead of the lanes. A
+host half that wants a port in that cycle waits one cycle in the fill queue
+and counts toward the fill stall like a half that waits for its macro. The
+load needs no forward. The completion reads the entry at its T1, at least
+five cycles after the load, because the replay result, the resend request,
+the port's read of the line, the commit line load and the op register lie
+between. Assertions check that no completion reads an entry whose load is
+still in D1 or D2, and that the completion of every write that replayed on E
+or M finds its entry loaded.
 
 
 Buffers
@@ -423,7 +450,6 @@ snoop parked at T2 (its tracker's op was       1
 between A and T2 when it was presented)
 completion answering a parked snoop            1 (state row, whole line write
                                                or read, no tag write)
-chained write commit on an owned line          2 (merge bubble)
 ordinary completion, commit line holder        1, one grant in four, none
                                                while more than 8 snoops wait
 fill stall                                     at most 1 in every 5 cycles
@@ -433,11 +459,13 @@ port request, flush op, replay                 none granted while snoops
                                                or merge bubble
 =============================================  ===============================
 
-While the queue holds 8 snoops or fewer, completions take one grant in four
-and cost at most two cycles each, and a fill stall adds at most one bubble in
-five cycles. Three snoops then take at most 3 + 2 + 1.25 = 6.25 cycles, a
-rate of 0.48 per cycle, and the queue of 8 drains in 17 cycles. The snoop is
-answered within 12 + 17 = 29 cycles.
+No completion merges, so every completion costs one cycle. While the queue
+holds 8 snoops or fewer, completions take one grant in four, and a fill stall
+adds at most one bubble in five cycles. Three snoops then take at most
+3 + 1 + 1 = 5 cycles, a rate of 0.6 per cycle, and the queue of 8 drains in
+14 cycles. The snoop is answered within 12 + 14 = 26 cycles. Replays are not
+granted while snoops wait, so the loads of writes that replayed on E or M add
+no wait on the host half array in this time.
 
 While the queue holds more than 8 snoops, only urgent completions take
 grants besides snoops, and each of them answers a parked snoop that took no
@@ -458,12 +486,21 @@ served first at the port, and 8 commit lines carry 0.8 urgent completions per
 cycle in a bank, so 32 snoops parked in one bank on trackers whose last
 halves arrive back to back (one line per cycle, the H2D Data rate) fall
 behind by at most 32 x 0.25 = 8 cycles, and the last is answered about
-14 + 8 = 22 cycles after its last half, plus at most 5 for fill stalls. Only
-a chained write commit on an owned line costs a second cycle. It has no host
-data, and it becomes ready only when its predecessor retires, one per cycle
-at most, so a stream of them in one bank runs at half a commit per cycle and
-a snoop parked on the last of 32 would wait up to about 46 cycles. That case
-misses the bound and is listed as a known issue.
+14 + 8 = 22 cycles after its last half, plus at most 5 for fill stalls.
+
+A chained write that replayed on a line in E or M waits on no GO or half, so
+the budget of a snoop parked on it starts at the snoop's acceptance. The
+snoop is presented 5 cycles after acceptance (FIFO, slot and queue entry,
+presentation register), and it parks only on a tracker whose replay has
+passed T2. From there the tracker needs its slice update and the resend round
+trip, about 11 cycles to its completion's T2, and the response leaves 2
+cycles later. Its completion costs one cycle like every other, so 32 snoops
+accepted back to back and parked on such trackers in one bank fall behind by
+the same 8 cycles. The last is answered about 5 + 11 + 2 + 8 = 26 cycles
+after its acceptance, plus at most 5 for fill stalls. A snoop that meets the
+line after its predecessor retired but before the replay's T2 finds a head
+without ownership and is answered from the stable state, so it never waits
+on the replay, which is a device request.
 
 Forwarded data leaves D2 two cycles after T2 and is sent within 3 cycles of
 its response, inside the limit of 8. Data from a victim entry is read from
