@@ -186,7 +186,9 @@ The H2D Data halves of a write tracker (RdOwn) are written into the bank's
 host half array at the tracker's index, not into the data macros. Halves of
 read trackers go to the data macros as before. The two lanes can write both
 halves of a line in one cycle, and two halves of the same position wait one
-cycle in the fill queue.
+cycle in the fill queue. A half counts as written, for the slice and for the
+resend request, only when the fill queue's done pulse for it arrives, which
+is the cycle after the half is written into the array.
 
 A chained write that replays on a line in E or M gets no halves from the
 host. Its replay reads the way at T2 instead, like a read hit, with the host
@@ -196,6 +198,12 @@ register. The entry then holds the line where another write holds the host's
 halves, and the line cannot change before the completion, because the
 tracker owns the line's chain from its replay on. The replay of a write with
 all 64 byte enables loads nothing.
+
+The replay's result reaches the slice at T2, and the tracker holds GO and
+counts as owning the line from the next cycle. A snoop decided at T2 one
+cycle behind the replay therefore parks on it, and a snoop decided at T2
+before the replay finds a head without ownership and is answered from the
+stable state, which the replay then sees through the state forward.
 
 A write completion reads the host half array at T1 with its tracker index and
 the commit buffer line at T2. The line it writes is the resent bytes where
@@ -214,15 +222,29 @@ write, both halves     load of a write that replayed on E or M    D2
 read                   write completion                           T1
 =====================  =========================================  ========
 
-The load takes both write ports for one cycle and goes ahead of the lanes. A
-host half that wants a port in that cycle waits one cycle in the fill queue
-and counts toward the fill stall like a half that waits for its macro. The
-load needs no forward. The completion reads the entry at its T1, at least
+The load takes both write ports for one cycle and goes ahead of the lanes, so
+a host half that wants a port in that cycle waits one cycle in the fill
+queue. Loads are kept rare by two rules of the slice, which apply to every
+chained write replay because the outcome is known only at T2.
+
+* A write replay is not offered while any write tracker of the bank has a
+  half taken from H2D Data and not yet counted as written.
+* A write replay is offered no earlier than three cycles after the previous
+  one was granted, so loads are at least four cycles apart.
+
+A write replay already offered when host halves arrive can still be granted
+and load, so a host half waits at most one cycle for a load, and while host
+halves keep arriving only that replay can load. Loads therefore cause no fill
+stall. The rules only hold back the replay candidates, so they never hold the
+op register and never delay a completion or a snoop.
+
+The load needs no forward. The completion reads the entry at its T1, at least
 five cycles after the load, because the replay result, the resend request,
 the port's read of the line, the commit line load and the op register lie
 between. Assertions check that no completion reads an entry whose load is
-still in D1 or D2, and that the completion of every write that replayed on E
-or M finds its entry loaded.
+still in D1 or D2 or whose halves have not both been written or loaded since
+it was last read, that the completion of every write that replayed on E or M
+finds its entry loaded, and that loads are at least four cycles apart.
 
 
 Buffers
@@ -281,8 +303,12 @@ its request carries ``urgent``, which the port serves ahead of other banks'
 resends and its own issue. The port reads the line from its write
 buffer ahead of its own issue and returns it, with the commit line index, to
 the bank's data array, which loads that line and pulses ``commit_loaded``
-with the index. Trackers with a parked snoop are asked for first. A line is
-freed when its completion retires, in any order.
+with the index. Trackers with a parked snoop are asked for first. A request
+that still waits at the port when a snoop parks on its tracker is raised to
+urgent in place, and so is an offered completion, so a write that replayed on
+E or M and asked for its line before the snoop arrived is served like any
+other parked tracker. A line is freed when its completion retires, in any
+order.
 
 The slice starts at most one resend per cycle and the round trip from the
 request to the retire of the completion is about 10 cycles (request
@@ -463,9 +489,9 @@ No completion merges, so every completion costs one cycle. While the queue
 holds 8 snoops or fewer, completions take one grant in four, and a fill stall
 adds at most one bubble in five cycles. Three snoops then take at most
 3 + 1 + 1 = 5 cycles, a rate of 0.6 per cycle, and the queue of 8 drains in
-14 cycles. The snoop is answered within 12 + 14 = 26 cycles. Replays are not
-granted while snoops wait, so the loads of writes that replayed on E or M add
-no wait on the host half array in this time.
+14 cycles. The snoop is answered within 12 + 14 = 26 cycles. Loads of writes
+that replayed on E or M delay a host half by at most one cycle and cause no
+fill stall (see the section on the host half array).
 
 While the queue holds more than 8 snoops, only urgent completions take
 grants besides snoops, and each of them answers a parked snoop that took no
@@ -486,21 +512,22 @@ served first at the port, and 8 commit lines carry 0.8 urgent completions per
 cycle in a bank, so 32 snoops parked in one bank on trackers whose last
 halves arrive back to back (one line per cycle, the H2D Data rate) fall
 behind by at most 32 x 0.25 = 8 cycles, and the last is answered about
-14 + 8 = 22 cycles after its last half, plus at most 5 for fill stalls.
+14 + 8 = 22 cycles after its last half, plus at most 5 for fill stalls and 1
+for a load that the halves meet.
 
 A chained write that replayed on a line in E or M waits on no GO or half, so
-the budget of a snoop parked on it starts at the snoop's acceptance. The
-snoop is presented 5 cycles after acceptance (FIFO, slot and queue entry,
-presentation register), and it parks only on a tracker whose replay has
-passed T2. From there the tracker needs its slice update and the resend round
-trip, about 11 cycles to its completion's T2, and the response leaves 2
-cycles later. Its completion costs one cycle like every other, so 32 snoops
-accepted back to back and parked on such trackers in one bank fall behind by
-the same 8 cycles. The last is answered about 5 + 11 + 2 + 8 = 26 cycles
-after its acceptance, plus at most 5 for fill stalls. A snoop that meets the
-line after its predecessor retired but before the replay's T2 finds a head
-without ownership and is answered from the stable state, so it never waits
-on the replay, which is a device request.
+the budget of a snoop parked on it starts at the snoop's acceptance. The snoop
+is presented 5 cycles after acceptance (FIFO, slot and queue entry,
+presentation register), and it parks only on a tracker that already owns the
+line, which is the case from the cycle after the replay's T2. From that cycle
+the tracker needs the resend round trip, about 10 cycles to its completion's
+T2, and the response leaves 2 cycles later. Its completion costs one cycle
+like every other, so 32 snoops accepted back to back and parked on such
+trackers in one bank fall behind by the same 8 cycles. The last is answered
+about 5 + 1 + 10 + 2 + 8 = 26 cycles after its acceptance, plus at most 5 for
+fill stalls. A snoop that meets the line after its predecessor retired but
+before the replay's T2 finds a head without ownership and is answered from the
+stable state, so it never waits on the replay, which is a device request.
 
 Forwarded data leaves D2 two cycles after T2 and is sent within 3 cycles of
 its response, inside the limit of 8. Data from a victim entry is read from
