@@ -50,6 +50,7 @@ module hwd_data_array
     buf_idx_t  buf_idx;
     sdb_idx_t  sdb_idx;
     vic_idx_t  vic_idx;
+    trk_idx_t  host_idx;
     line_be_t  be;
     line_t     data;
   } d1_op_t;
@@ -118,6 +119,9 @@ module hwd_data_array
   logic       [NumDataLanes-1:0] fill_write;
   fill_half_t [NumDataLanes-1:0] fill_half;
   logic       [NumWays-1:0]      way_busy;
+  logic                          host_load_q;
+  trk_idx_t                      host_load_idx_q;
+  data_out_t                     out_q;
 
   hwd_fill_queue #(
     .Depth     (FillDepth),
@@ -129,6 +133,7 @@ module hwd_data_array
     .fill_ready_o  (fill_ready_o),
     .fill_i        (fill_i),
     .busy_i        (way_busy),
+    .host_busy_i   (host_load_q),
     .write_valid_o (fill_write),
     .write_o       (fill_half),
     .done_valid_o  (fill_done_valid_o),
@@ -141,7 +146,9 @@ module hwd_data_array
   // ===========================================================================
 
   // One regfile per half, so the two lanes can write different halves of
-  // different trackers in the same cycle.
+  // different trackers in the same cycle. A line loaded by a replay on E or
+  // M takes both halves from the D2 register, and the fill queue holds the
+  // lanes' host halves back in that cycle.
   half_t [NumHalves-1:0] host_rdata;
   line_t                 host_line;
 
@@ -154,11 +161,17 @@ module hwd_data_array
       we    = 1'b0;
       waddr = fill_half[0].trk;
       wdata = fill_half[0].data;
-      for (int l = NumDataLanes - 1; l >= 0; l--) begin
-        if (fill_write[l] && fill_half[l].write && (fill_half[l].half == 1'(h))) begin
-          we    = 1'b1;
-          waddr = fill_half[l].trk;
-          wdata = fill_half[l].data;
+      if (host_load_q) begin
+        we    = 1'b1;
+        waddr = host_load_idx_q;
+        wdata = out_q.data[h*HalfW+:HalfW];
+      end else begin
+        for (int l = NumDataLanes - 1; l >= 0; l--) begin
+          if (fill_write[l] && fill_half[l].write && (fill_half[l].half == 1'(h))) begin
+            we    = 1'b1;
+            waddr = fill_half[l].trk;
+            wdata = fill_half[l].data;
+          end
         end
       end
     end
@@ -223,6 +236,7 @@ module hwd_data_array
   d1_op_t                d1_op_q;
   logic                  d1_merge;
   logic                  d1_out;
+  logic                  d1_host;
   logic    [NumWays-1:0] wb_way_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -235,14 +249,15 @@ module hwd_data_array
 
   always_ff @(posedge clk_i) begin
     if (op_d1) begin
-      d1_op_q.op      <= op_i.op;
-      d1_op_q.set     <= op_i.set;
-      d1_op_q.way     <= op_i.way;
-      d1_op_q.dst     <= op_i.dst;
-      d1_op_q.port    <= op_i.port;
-      d1_op_q.buf_idx <= op_i.buf_idx;
-      d1_op_q.sdb_idx <= op_i.sdb_idx;
-      d1_op_q.vic_idx <= op_i.vic_idx;
+      d1_op_q.op       <= op_i.op;
+      d1_op_q.set      <= op_i.set;
+      d1_op_q.way      <= op_i.way;
+      d1_op_q.dst      <= op_i.dst;
+      d1_op_q.port     <= op_i.port;
+      d1_op_q.buf_idx  <= op_i.buf_idx;
+      d1_op_q.sdb_idx  <= op_i.sdb_idx;
+      d1_op_q.vic_idx  <= op_i.vic_idx;
+      d1_op_q.host_idx <= op_i.host_idx;
     end
     if (op_d1 && (op_i.op == DataMerge)) begin
       d1_op_q.be   <= op_be;
@@ -255,7 +270,8 @@ module hwd_data_array
   end
 
   assign d1_merge = d1_valid_q && (d1_op_q.op == DataMerge);
-  assign d1_out   = d1_valid_q && (d1_op_q.dst != DstNone);
+  assign d1_out   = d1_valid_q && (d1_op_q.dst != DstNone) && (d1_op_q.dst != DstHost);
+  assign d1_host  = d1_valid_q && (d1_op_q.dst == DstHost);
 
   always_comb begin
     wb_way_hit = '0;
@@ -335,22 +351,28 @@ module hwd_data_array
   end
 
   // ===========================================================================
-  // D2 line out
+  // D2 line out and host half load
   // ===========================================================================
 
-  logic      out_valid_q;
-  data_out_t out_q;
+  logic out_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
+      out_valid_q     <= 1'b0;
+      host_load_q     <= 1'b0;
+      host_load_idx_q <= '0;
     end else begin
       out_valid_q <= d1_out;
+      host_load_q <= d1_host;
+      if (d1_host) begin
+        host_load_idx_q <= d1_op_q.host_idx;
+      end
     end
   end
 
+  // a host half load uses the line register with out_valid_q low
   always_ff @(posedge clk_i) begin
-    if (d1_out) begin
+    if (d1_out || d1_host) begin
       out_q.dst     <= d1_op_q.dst;
       out_q.port    <= d1_op_q.port;
       out_q.buf_idx <= d1_op_q.buf_idx;
@@ -390,6 +412,43 @@ module hwd_data_array
   `HWD_ASSERT(a_host_lanes_apart,
               !(fill_write[0] && fill_write[1] && fill_half[0].write && fill_half[1].write
                 && (fill_half[0].half == fill_half[1].half)), clk_i, rst_ni)
+  `HWD_ASSERT(a_host_load_is_read, d1_host |-> d1_op_q.op == DataRead, clk_i, rst_ni)
+  for (genvar l = 0; l < NumDataLanes; l++) begin : g_lane_assert
+    `HWD_ASSERT(a_host_load_alone, host_load_q |-> !(fill_write[l] && fill_half[l].write),
+                clk_i, rst_ni)
+  end
+
+  // Host half entries written since their last read. An entry read while a
+  // half of its tracker still waits in the fill queue is caught here.
+  logic [TrkPerBank-1:0][NumHalves-1:0] host_written_q;
+  logic [2:0]                           load_hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_written_q <= '0;
+      load_hist_q    <= '0;
+    end else begin
+      load_hist_q <= {load_hist_q[1:0], host_load_q};
+      if (host_rd_valid_i) begin
+        host_written_q[host_rd_idx_i] <= '0;
+      end
+      for (int l = 0; l < NumDataLanes; l++) begin
+        if (fill_write[l] && fill_half[l].write) begin
+          host_written_q[fill_half[l].trk][fill_half[l].half] <= 1'b1;
+        end
+      end
+      if (host_load_q) begin
+        host_written_q[host_load_idx_q] <= '1;
+      end
+    end
+  end
+
+  `HWD_ASSERT(a_host_read_written, host_rd_valid_i |-> &host_written_q[host_rd_idx_i],
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_host_load_spaced, host_load_q |-> load_hist_q == '0, clk_i, rst_ni)
+  `HWD_ASSERT(a_host_read_after_load,
+              host_rd_valid_i |-> !(d1_host && (d1_op_q.host_idx == host_rd_idx_i))
+              && !(host_load_q && (host_load_idx_q == host_rd_idx_i)), clk_i, rst_ni)
   `HWD_COVER(c_commit_all_full, &commit_full_q, clk_i, rst_ni)
   `HWD_ASSERT(a_out_has_dst, out_valid_o |-> out_o.dst != DstNone, clk_i, rst_ni)
 

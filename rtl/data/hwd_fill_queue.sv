@@ -18,6 +18,7 @@ module hwd_fill_queue
 
   // macro and host half array writes
   input  logic       [NumWays-1:0]            busy_i,
+  input  logic                                host_busy_i,
   output logic       [NumDataLanes-1:0]       write_valid_o,
   output fill_half_t [NumDataLanes-1:0]       write_o,
 
@@ -74,8 +75,8 @@ module hwd_fill_queue
   // Write selection
   // ===========================================================================
 
-  // A host half goes to the host half array, which the pipeline never
-  // writes, so it waits only for the other lane. Two heads on the same macro
+  // A host half goes to the host half array, so it waits only for the other
+  // lane and for a line load from the pipeline. Two heads on the same macro
   // or the same host half: the one that has waited longer goes first, the
   // lower lane on a tie.
   typedef struct packed {
@@ -93,7 +94,7 @@ module hwd_fill_queue
   always_comb begin
     for (int l = 0; l < NumDataLanes; l++) begin
       target[l]    = '{write: head[l].write, way: head[l].way, half: head[l].half};
-      head_free[l] = head_valid[l] && (head[l].write || !busy_i[head[l].way]);
+      head_free[l] = head_valid[l] && (head[l].write ? !host_busy_i : !busy_i[head[l].way]);
     end
 
     for (int l = 0; l < NumDataLanes; l++) begin
@@ -176,7 +177,10 @@ module hwd_fill_queue
   `HWD_ASSERT(a_lane_target_unique, !(write[0] && write[1] && same_target(target[0], target[1])),
               clk_i, rst_ni)
   `HWD_ASSERT(a_host_never_busy, head_valid[0] && head[0].write && !write[0] |->
-              write[1] && same_target(target[0], target[1]), clk_i, rst_ni)
+              host_busy_i || (write[1] && same_target(target[0], target[1])), clk_i, rst_ni)
+  `HWD_ASSERT(a_host_load_holds_lanes,
+              host_busy_i |-> !(|(write & {head[1].write, head[0].write})), clk_i, rst_ni)
+  `HWD_COVER(c_host_half_held, host_busy_i && head_valid[0] && head[0].write, clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
 
 endmodule

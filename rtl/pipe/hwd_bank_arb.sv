@@ -183,8 +183,6 @@ module hwd_bank_arb
       op_o.owned_replay = trk_op_i.owned_replay;
       op_o.credit       = trk_needs_credit;
       op_o.may_write    = (trk_op_i.kind == TrkOpComplete) && trk_op_i.write;
-      op_o.may_merge    = op_o.may_write && trk_op_i.owned_replay && !trk_op_i.full
-                          && !trk_op_i.go_err;
       op_o.trk          = trk_op_i.idx;
       op_o.go_err       = trk_op_i.go_err;
       op_o.go_state     = trk_op_i.go_state;
@@ -225,7 +223,8 @@ module hwd_bank_arb
   // State updates
   // ===========================================================================
 
-  // a partial merge holds its way's macros for a second cycle
+  // A partial merge holds its way's macros for a second cycle. Only a port
+  // write merges, because every write completion writes a whole line.
   assign merge_d = grant_o && op_o.may_merge;
 
   always_comb begin
@@ -301,6 +300,8 @@ module hwd_bank_arb
               |-> ((trk_op_i.opcode == D2hRdShared) && (trk_op_i.go_state == MesiS))
                   || ((trk_op_i.opcode == D2hRdOwn)
                       && ((trk_op_i.go_state == MesiE) || (trk_op_i.go_state == MesiM))),
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_merge_port_only, grant_o && op_o.may_merge |-> grant_rr && (op_o.kind == OpPort),
               clk_i, rst_ni)
   `HWD_ASSERT(a_owned_replay_write,
               trk_op_valid_i && trk_op_i.owned_replay

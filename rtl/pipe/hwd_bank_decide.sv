@@ -243,11 +243,12 @@ module hwd_bank_decide
     t2_tag_o.addr    = t2_op_i.addr;
     t2_tag_o.inrange = view_i.op_inrange;
 
-    data_op.set     = set;
-    data_op.port    = t2_op_i.port;
-    data_op.buf_idx = t2_op_i.buf_idx;
-    data_op.sdb_idx = t2_op_i.sdb_idx;
-    data_op.vic_idx = vb_free_idx_i;
+    data_op.set      = set;
+    data_op.port     = t2_op_i.port;
+    data_op.buf_idx  = t2_op_i.buf_idx;
+    data_op.sdb_idx  = t2_op_i.sdb_idx;
+    data_op.vic_idx  = vb_free_idx_i;
+    data_op.host_idx = t2_op_i.trk;
 
     vb_alloc_o.addr  = vic_addr;
     vb_alloc_o.state = vic_mesi;
@@ -394,13 +395,10 @@ module hwd_bank_decide
               install = t2_op_i.go_state;
             end
 
-            // Only a write that replayed on an owned line merges over the
-            // way. Every other write takes the host halves from the host half
-            // array and writes a whole line.
+            // whole line from the host half array and the commit line
             if (t2_op_i.write && !t2_op_i.go_err) begin
               data_op_valid      = 1'b1;
-              data_op.op         = (t2_op_i.owned_replay && !t2_op_i.full) ? DataMerge
-                                   : DataWrite;
+              data_op.op         = DataWrite;
               data_op.way        = t2_op_i.way;
               data_op.use_commit = 1'b1;
               data_op.commit_idx = t2_op_i.commit_idx;
@@ -445,10 +443,20 @@ module hwd_bank_decide
             data_op.dst      = DstPort;
             row.plru         = plru_touch(row.plru, t2_op_i.way);
             row_we           = 1'b1;
+          end else if (t2_op_i.write && ((own_mesi == MesiE) || (own_mesi == MesiM))) begin
+            // The line goes to the tracker's host half array entry, so the
+            // completion writes a whole line like every other write.
+            trk_replay_valid_o   = 1'b1;
+            trk_replay_o.outcome = ReplayOwned;
+            if (!t2_op_i.full) begin
+              data_op_valid = 1'b1;
+              data_op.op    = DataRead;
+              data_op.way   = t2_op_i.way;
+              data_op.dst   = DstHost;
+            end
           end else begin
             trk_replay_valid_o   = 1'b1;
-            trk_replay_o.outcome = (t2_op_i.write && ((own_mesi == MesiE) || (own_mesi == MesiM)))
-                                   ? ReplayOwned : ReplayIssue;
+            trk_replay_o.outcome = ReplayIssue;
           end
         end
 
@@ -655,9 +663,44 @@ module hwd_bank_decide
               t2_valid_i && (t2_op_i.kind == OpComplete) && trk_status_i.parked
               |-> t2_op_i.has_way && trk_status_i.live && trk_status_i.owned, clk_i, rst_ni)
   `HWD_ASSERT(a_whole_write_no_merge,
-              t2_valid_i && (t2_op_i.kind == OpComplete) && t2_op_i.write
-              && !t2_op_i.owned_replay && data_op_valid |-> data_op.op == DataWrite,
+              t2_valid_i && (t2_op_i.kind == OpComplete) && t2_op_i.write && data_op_valid
+              |-> data_op.op == DataWrite, clk_i, rst_ni)
+  // a snoop decided one cycle behind an owning replay parks on it
+  logic     owned_replay_q;
+  trk_idx_t owned_replay_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_replay_q     <= 1'b0;
+      owned_replay_idx_q <= '0;
+    end else begin
+      owned_replay_q     <= trk_replay_valid_o && (trk_replay_o.outcome == ReplayOwned);
+      owned_replay_idx_q <= trk_replay_o.idx;
+    end
+  end
+
+  `HWD_ASSERT(a_owned_from_next_cycle,
+              t2_valid_i && (t2_op_i.kind == OpSnoop) && owned_replay_q && hit_busy
+              && (head == owned_replay_idx_q) |-> trk_status_i.owned && snp_park, clk_i, rst_ni)
+  `HWD_COVER(c_snoop_behind_owned_replay,
+             t2_valid_i && (t2_op_i.kind == OpSnoop) && owned_replay_q && hit_busy
+             && (head == owned_replay_idx_q), clk_i, rst_ni)
+  `HWD_ASSERT(a_owned_commit_whole,
+              t2_valid_i && (t2_op_i.kind == OpComplete) && t2_op_i.owned_replay
+              |-> t2_op_i.write && t2_op_i.has_way && !t2_op_i.go_err && data_op_valid
+              && (data_op.op == DataWrite) && data_op.use_commit, clk_i, rst_ni)
+  `HWD_ASSERT(a_merge_port_only,
+              t2_valid_i && data_op_valid && (data_op.op == DataMerge) |-> t2_op_i.kind == OpPort,
               clk_i, rst_ni)
+  `HWD_ASSERT(a_host_load_owned,
+              t2_valid_i && data_op_valid && (data_op.dst == DstHost)
+              |-> (t2_op_i.kind == OpReplay) && trk_replay_valid_o
+              && (trk_replay_o.outcome == ReplayOwned) && !t2_op_i.full
+              && (data_op.op == DataRead), clk_i, rst_ni)
+  `HWD_ASSERT(a_owned_replay_loads,
+              trk_replay_valid_o && (trk_replay_o.outcome == ReplayOwned) && !t2_op_i.full
+              |-> data_op_valid && (data_op.dst == DstHost)
+              && (data_op.host_idx == t2_op_i.trk), clk_i, rst_ni)
   `HWD_ASSERT(a_merge_bubble_predicted,
               t2_valid_i && data_op_valid && (data_op.op == DataMerge) |-> t2_op_i.may_merge,
               clk_i, rst_ni)

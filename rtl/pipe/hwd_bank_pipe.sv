@@ -233,9 +233,10 @@ module hwd_bank_pipe
   // ===========================================================================
 
   // The host halves of a write completion are read one stage early, so the
-  // whole line is ready for the macros at T2.
+  // whole line is ready for the macros at T2. A write that replayed on E or
+  // M finds the line its replay loaded.
   assign host_rd_valid_o = t1_valid_q && (t1_op_q.kind == OpComplete) && t1_op_q.write
-                           && !t1_op_q.owned_replay && !t1_op_q.full && !t1_op_q.go_err;
+                           && !t1_op_q.full && !t1_op_q.go_err;
   assign host_rd_idx_o   = t1_op_q.trk;
 
   // ===========================================================================
@@ -319,6 +320,22 @@ module hwd_bank_pipe
     end
   end
 
+  // host half array entries loaded by replays on E or M and not yet retired
+  logic [TrkPerBank-1:0] host_loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_loaded_q <= '0;
+    end else begin
+      if (retire_valid_o) begin
+        host_loaded_q[retire_idx_o] <= 1'b0;
+      end
+      if (data_op_valid_o && (data_op_o.dst == DstHost)) begin
+        host_loaded_q[data_op_o.host_idx] <= 1'b1;
+      end
+    end
+  end
+
   logic answer;
 
   assign answer = snp_result_valid_o && (t2_op_q.kind == OpComplete);
@@ -339,6 +356,12 @@ module hwd_bank_pipe
               |-> t2_op_q.trk != trk_dpark_o.idx, clk_i, rst_ni)
   `HWD_ASSERT(a_two_parks_apart, trk_dpark_valid_o && trk_park_valid_o
               |-> trk_dpark_o.slot != trk_park_o.slot, clk_i, rst_ni)
+  `HWD_ASSERT(a_owned_commit_loaded,
+              t2_valid_q && (t2_op_q.kind == OpComplete) && t2_op_q.owned_replay
+              && !t2_op_q.full |-> host_loaded_q[t2_op_q.trk], clk_i, rst_ni)
+  `HWD_ASSERT(a_host_load_fresh,
+              data_op_valid_o && (data_op_o.dst == DstHost) |-> !host_loaded_q[data_op_o.host_idx],
+              clk_i, rst_ni)
   `HWD_ASSERT(a_kill_port_only, t2_valid_q && t2_kill_q |-> t2_op_q.kind == OpPort,
               clk_i, rst_ni)
   `HWD_ASSERT(a_no_grant_before_init, !tags_init_done |-> !grant, clk_i, rst_ni)

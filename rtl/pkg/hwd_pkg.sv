@@ -259,11 +259,12 @@ package hwd_pkg;
     DataMerge = 2'd2
   } data_op_e;
 
-  typedef enum logic [1:0] {
-    DstNone   = 2'd0,
-    DstPort   = 2'd1,
-    DstSnoop  = 2'd2,
-    DstVictim = 2'd3
+  typedef enum logic [2:0] {
+    DstNone   = 3'd0,
+    DstPort   = 3'd1,
+    DstSnoop  = 3'd2,
+    DstVictim = 3'd3,
+    DstHost   = 3'd4
   } data_dst_e;
 
   // D1 access, issued from T2
@@ -278,6 +279,7 @@ package hwd_pkg;
     buf_idx_t    buf_idx;
     sdb_idx_t    sdb_idx;
     vic_idx_t    vic_idx;
+    trk_idx_t    host_idx;
     line_be_t    be;
     line_t       data;
   } data_op_t;

@@ -69,6 +69,8 @@ module hwd_trk_sched
   logic [TrkPerBank-1:0] urgent_vec;
   logic [TrkPerBank-1:0] replay_vec;
   logic [TrkPerBank-1:0] commit_vec;
+  logic [TrkPerBank-1:0] host_wait;
+  logic                  load_hold;
 
   // commit buffer lines, taken and freed in any order
   logic        [CommitDepth-1:0] cb_busy_q;
@@ -103,8 +105,37 @@ module hwd_trk_sched
                       !(slot_valid_q && (slot_idx_q == trk_idx_t'(i)));
       done_vec[i]   = (end_done || write_done) && !held;
       urgent_vec[i] = done_vec[i] && ctl_i[i].parked;
-      replay_vec[i] = (ctl_i[i].state == TrkReplay) && !held;
+      replay_vec[i] = (ctl_i[i].state == TrkReplay) && !held &&
+                      !(rec_i[i].write && load_hold);
       commit_vec[i] = (ctl_i[i].state == TrkCommit) && !trk_held_q[i];
+    end
+  end
+
+  // ===========================================================================
+  // Write replay spacing
+  // ===========================================================================
+
+  // A write replay that finds its line in E or M loads the line into the
+  // host half array ahead of the H2D Data lanes. Such replays are held back
+  // while host halves wait to be written, and for three cycles after one is
+  // granted, so a host half never waits more than one cycle for a load.
+  logic       write_replay_fire;
+  logic [1:0] load_gap_q;
+
+  for (genvar i = 0; i < TrkPerBank; i++) begin : g_host_wait
+    assign host_wait[i] = rec_i[i].write && ((ctl_i[i].seen & ~ctl_i[i].wr) != 2'b00);
+  end
+
+  assign write_replay_fire = op_valid_q && op_ready_i && (op_q.kind == TrkOpReplay) && op_q.write;
+  assign load_hold         = (|host_wait) || (load_gap_q != '0) || write_replay_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_gap_q <= '0;
+    end else if (write_replay_fire) begin
+      load_gap_q <= 2'd2;
+    end else if (load_gap_q != '0) begin
+      load_gap_q <= load_gap_q - 1'b1;
     end
   end
 
@@ -452,7 +483,30 @@ module hwd_trk_sched
   `HWD_ASSERT(a_sched_op_replay_ok, op_valid_o && (op_o.kind == TrkOpReplay) |->
               ctl_i[op_o.idx].state == TrkReplay, clk_i, rst_ni)
 
+  // write replays granted at least four cycles apart
+  logic [2:0]            write_fire_hist_q;
+  logic [TrkPerBank-1:0] write_replay_wait;
+
+  for (genvar i = 0; i < TrkPerBank; i++) begin : g_write_replay_wait
+    assign write_replay_wait[i] = (ctl_i[i].state == TrkReplay) && rec_i[i].write;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_fire_hist_q <= '0;
+    end else begin
+      write_fire_hist_q <= {write_fire_hist_q[1:0], write_replay_fire};
+    end
+  end
+
+  `HWD_ASSERT(a_sched_write_replay_spaced, write_replay_fire |-> write_fire_hist_q == '0,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_write_replay_offer, op_valid_o && (op_o.kind == TrkOpReplay) && op_o.write
+              && !$past(op_valid_o && (op_o.kind == TrkOpReplay) && op_o.write && !op_ready_i)
+              |-> $past(!(|host_wait) && (load_gap_q == '0)), clk_i, rst_ni)
+
   `HWD_COVER(c_sched_op_urgent, op_valid_o && op_ready_i && op_o.urgent, clk_i, rst_ni)
+  `HWD_COVER(c_sched_write_replay_held, (|host_wait) && (|write_replay_wait), clk_i, rst_ni)
   `HWD_COVER(c_sched_commit_full, &cb_busy_q, clk_i, rst_ni)
   `HWD_COVER(c_sched_plain_full, !plain_room && |rs_parked, clk_i, rst_ni)
   `HWD_COVER(c_sched_issue_back_to_back, issue_fire_o && $past(issue_fire_o), clk_i, rst_ni)
