@@ -203,7 +203,9 @@ The replay's result reaches the slice at T2, and the tracker holds GO and
 counts as owning the line from the next cycle. A snoop decided at T2 one
 cycle behind the replay therefore parks on it, and a snoop decided at T2
 before the replay finds a head without ownership and is answered from the
-stable state, which the replay then sees through the state forward.
+stable state, which the replay then sees through the state forward. An
+assertion checks that a snoop to the line decided in the cycle after the
+replay's T2 parks.
 
 A write completion reads the host half array at T1 with its tracker index and
 the commit buffer line at T2. The line it writes is the resent bytes where
