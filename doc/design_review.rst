@@ -17,7 +17,10 @@ A later change of the architecture (snoops answered by their completion, the
 tracker pointer in the state row, the host half array, commit lines by
 index, ownership reads and held victim entries) was reviewed the same way,
 from the requirements and the changed plan only, before its RTL was written.
-Its findings are rows N1 to N8.
+Its findings are rows N1 to N8. The change that loads the line of a chained
+write replaying on an owned line into the host half array, so that no
+completion merges, was reviewed in the same way, and its findings are rows
+N9 to N12.
 
 2. Findings
 ===========
@@ -265,6 +268,47 @@ unless named as unit tests, and models are those of ``make model``.
        use case the host holds D2H Request back, so no snoop waits on a
        tracker there.
      - ``race_snoop_load``
+   * - N9
+     - Eight chained partial writes replay on M lines back to back and
+       their loads take both host half array write ports in eight
+       consecutive cycles, while lines of 32 other write trackers of the
+       bank arrive. The oldest half passes the fill stall age, but a bubble
+       at A frees the ports only four cycles later, so the bank grants
+       nothing for nine cycles and a queued snoop misses the bound.
+     - Misses snoop bound
+     - The slice offers no write replay while any write tracker of the bank
+       has a half not yet written, and offers write replays at least four
+       cycles apart. A host half then waits at most one cycle for a load,
+       and a load never causes a fill stall. Assertions check the spacing.
+     - ``race_chain_replay_m``, ``race_snoop_queue_bank``
+   * - N10
+     - The resend of an owned replay is requested before any snoop can
+       park on it, so without more it would be served behind 31 urgent
+       resends of other banks at the same port and answered 44 cycles
+       after acceptance.
+     - Misses snoop bound
+     - A pending resend request is raised to urgent in place when a snoop
+       parks on its tracker. This was already the design's behaviour and
+       is now stated in the plan.
+     - tracker unit testbench monitor, in every unit test
+   * - N11
+     - Question: if the replay's ownership became visible only after a
+       separate slice update, a snoop decided one cycle behind the replay
+       would be answered from the stable M state while the tracker commits
+       M, giving two owners.
+     - Two owners (if so)
+     - The tracker owns the line from the cycle after the replay's T2, so a
+       snoop decided in that cycle parks on it. An assertion checks it.
+     - assertion in every test
+   * - N12
+     - Question: a host half that waits behind a load could be counted as
+       written on arrival, and the completion could read the entry before
+       the half lands.
+     - Stale data (if so)
+     - A half counts as written at the fill queue's done pulse, the cycle
+       after it is written. An assertion checks that both halves are written
+       or loaded before every read of an entry.
+     - assertion in every test
 
 3. Protocol models
 ==================
@@ -324,4 +368,6 @@ write that replays on M commits. The pipeline model takes the merge bubble
 after every op that may merge, that is every port write without all 64
 strobes (every port write of the model) and every completion of a write that
 replayed on an owned line, because a merge is known only at T2 and the bubble
-must be taken at A.
+must be taken at A. The design no longer merges on such a completion, since
+the replay loads the line into the host half array, so the model takes one
+bubble more than the design. The load itself is not modelled.
