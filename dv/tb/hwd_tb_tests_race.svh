@@ -793,27 +793,41 @@
   always @(posedge clk)
     for (int p = 0; p < NumPorts; p++) if (axi_b_valid[p] && axi_b_ready[p]) race_b_at[p] = cycle;
 
+  // The model's line states I, S, E and M share the MESI encoding, and a
+  // higher value means it cannot tell E from M.
+  function automatic bit race_model_state(longint line, output mesi_e state);
+    int got = ref_line_state(line);
+    state = (got <= int'(MesiM)) ? mesi_e'(got) : MesiI;
+    return got <= int'(MesiM);
+  endfunction
+
   // The head write on port 0 commits in M and the second write on port 1,
   // chained behind it, replays on the owned line. The snoop is sent a few
-  // cycles after the head's B, so after the head's completion, and must wait
-  // for the second write's commit.
+  // cycles after the head's B, so after the head's completion, and must be
+  // answered from the line the second write's commit leaves.
   task automatic race_replay_case(int index, h2d_req_op_e op, mesi_e go, bit head_full,
-                                  bit next_full, int delay, longint baseline, output bit reached);
-    longint line   = set_line(2, 160 + index, 0);
-    line_t  value  = u_host.mem_get(line);
+                                  bit next_full, int delay, output bit reached,
+                                  output bit rsp_after_b);
+    longint line      = set_line(2, 160 + index, 0);
+    line_t  value     = u_host.mem_get(line);
     line_t  first;
     line_t  fwd;
-    longint mask   = 0;
+    longint mask      = 0;
+    longint next_mask = 0;
+    int     changed   = 0;
+    int     stale     = 0;
     int     cqid;
-    int     b_head = race_writes_done(0);
-    int     b_next = race_writes_done(1);
-    int     errors = error_count;
+    int     b_head    = race_writes_done(0);
+    int     b_next    = race_writes_done(1);
+    int     errors    = error_count;
+    mesi_e  prior_state;
+    mesi_e  left_state;
     longint accept;
     longint next_b;
-    string  what   = $sformatf("%s on a replay after GO-%s, %s head, %s second write, delay %0d",
-                               op.name(), (go == MesiM) ? "M" : "E",
-                               head_full ? "full" : "partial", next_full ? "full" : "partial",
-                               delay);
+    string  what      = $sformatf("%s on a replay after GO-%s, %s head, %s second write, delay %0d",
+                                  op.name(), (go == MesiM) ? "M" : "E",
+                                  head_full ? "full" : "partial",
+                                  next_full ? "full" : "partial", delay);
 
     // head, then the second write chained behind it
     u_host.hold(line, 1'b1);
@@ -821,9 +835,11 @@
     else race_write(0, 1, line * LineBytes + 8, 0, 3, 1'b0, value, mask);
     wait_head(line, cqid);
     first = value;
-    if (next_full) race_write(1, 2, line * LineBytes, 1, 5, 1'b0, value, mask);
-    else race_write(1, 2, line * LineBytes + 12, 0, 3, 1'b0, value, mask);
-    check(value != first, {what, ": second write leaves the line unchanged"});
+    if (next_full) race_write(1, 2, line * LineBytes, 1, 5, 1'b0, value, next_mask);
+    else race_write(1, 2, line * LineBytes + 12, 0, 3, 1'b0, value, next_mask);
+    for (int i = 0; i < LineBytes; i++)
+      if (next_mask[i] && value[8*i+:8] != first[8*i+:8]) changed++;
+    check(changed > 0, {what, ": second write leaves the line unchanged"});
     clocks(40);
     check(race_requests(line) == 1, {what, ": second write sent a request while chained"});
 
@@ -837,75 +853,70 @@
     end
     race_wait_writes(0, b_head + 1);
     clocks(delay);
+    check(race_model_state(line, prior_state), {what, ": model state undecided before the snoop"});
     u_host.script_snoop(line, op);
     race_wait_snoop(line, what);
+    check(race_model_state(line, left_state), {what, ": model state undecided after the snoop"});
     u_host.hold(line, 1'b0);
     wait_idle();
     check(race_errors() == 0, {what, ": write completed with SLVERR"});
 
-    // the snoop waited for the second write's commit
+    // The forwarded line is the line as it stood when the response was
+    // decided, so the second write's bytes in it show the response followed
+    // that write's commit.
     accept = u_host.snp_accept_at[line];
     next_b = race_b_at[1];
     fwd    = u_host.snp_fwd_data.exists(line) ? u_host.snp_fwd_data[line] : '0;
+    rsp_after_b = u_host.snp_rsp_at[line] > next_b;
     $display("%s: accepted %0d after the head B, answered %0d and second B %0d later", what,
              accept - race_b_at[0], u_host.snp_rsp_at[line] - accept, next_b - accept);
     check(race_writes_done(1) == b_next + 1, {what, ": second write did not complete"});
     check(race_requests(line) == 1,
           {what, ": second write sent its own request, so it did not replay on an owned line"});
     check(accept < next_b, {what, ": snoop reached the block after the second write's B"});
-    check(u_host.snp_rsp_at[line] - accept > baseline,
-          $sformatf("%s: answered %0d cycles after acceptance, no later than on an idle line",
-                    what, u_host.snp_rsp_at[line] - accept));
-    race_expect_rsp(line, race_fwd_rsp(op), what);
+    race_expect_rsp(line, snoop_expect(op, prior_state), what);
     check(u_host.snp_fwd_data.exists(line), {what, ": no forwarded data"});
+    for (int i = 0; i < LineBytes; i++)
+      if (next_mask[i] && value[8*i+:8] != first[8*i+:8] && fwd[8*i+:8] != value[8*i+:8])
+        stale++;
+    check(stale == 0,
+          $sformatf("%s: forwarded data lacks %0d of the %0d bytes the second write changed, %s",
+                    what, stale, changed, "so the snoop was answered before its commit"));
     check(ref_check(line, -1, fwd, cycle, cycle) == 0,
           {what, ": forwarded data is not the reference value after both writes"});
     race_check_equal(fwd, value, {what, ": forwarded data"});
     reached = error_count == errors;
 
-    // state the commit and the snoop left
-    case (op)
-      SnpInv:  snoop_and_check(line, SnpInv, RspIHitI, {what, ": line after the snoop"});
-      SnpData: snoop_and_check(line, SnpInv, RspIHitSE, {what, ": line after the snoop"});
-      default: snoop_and_check(line, SnpInv, RspIFwdM, {what, ": line after the snoop"});
-    endcase
+    // state the commit and the snoop left, by the model
+    snoop_and_check(line, SnpInv, snoop_expect(SnpInv, left_state),
+                    {what, ": line after the snoop"});
     race_check_equal(u_host.mem_get(line), value, {what, ": host copy"});
     race_host_copy(line, what);
   endtask
 
-  // response latency of each snoop opcode on an idle M line of the same bank
-  task automatic race_snoop_baseline(output longint latency[3]);
-    for (int op = 0; op < 3; op++) begin
-      longint      line = set_line(2, 150 + op, 0);
-      h2d_req_op_e kind = h2d_req_op_e'(op);
-      write_line(0, line, 1'b0);
-      snoop_and_check(line, kind, race_fwd_rsp(kind), "snoop on an idle M line");
-      latency[op] = u_host.snp_rsp_at[line] - u_host.snp_accept_at[line];
-      $display("chain_replay_m: %s on an idle M line answered %0d cycles after acceptance",
-               kind.name(), latency[op]);
-    end
-  endtask
-
   task automatic test_race_chain_replay_m();
-    longint baseline[3];
-    int     reached = 0;
-    int     cases   = 0;
-    bit     ok;
+    int reached = 0;
+    int cases   = 0;
+    int later   = 0;
+    bit ok;
+    bit after_b;
     all_ports_quiet();
-    race_snoop_baseline(baseline);
     for (int op = 0; op < 3; op++)
       for (int head = 0; head < 3; head++)
         for (int next_full = 0; next_full < 2; next_full++)
           for (int delay = 0; delay < RaceReplayDelays; delay++) begin
             race_replay_case(cases, h2d_req_op_e'(op), (head == 1) ? MesiM : MesiE, head == 2,
-                             next_full[0], delay, baseline[op], ok);
+                             next_full[0], delay, ok, after_b);
             cases++;
             if (ok) reached++;
+            if (after_b) later++;
           end
-    $display("chain_replay_m: the snoop waited for a replayed write's commit in %0d of %0d cases",
+    $display("chain_replay_m: response after the second write's B in %0d of %0d cases", later,
+             cases);
+    $display("chain_replay_m: answered from the replayed write's commit in %0d of %0d cases",
              reached, cases);
     check(reached == cases,
-          $sformatf("the snoop waited for a replayed write's commit in only %0d of %0d cases",
+          $sformatf("answered from the replayed write's commit in only %0d of %0d cases",
                     reached, cases));
     race_bound_report("chain_replay_m");
   endtask
@@ -1044,6 +1055,253 @@
     $display("bound_bubbles: %0d further snoops", sent);
     check(race_errors() == 0, "access completed with SLVERR");
     race_bound_report("bound_bubbles");
+  endtask
+
+  // ===========================================================================
+  // Stream of chained writes replaying on owned lines, under full load
+  // ===========================================================================
+
+  // Each round snoops every line a fixed number of cycles after its head's B.
+  // These gaps land some snoops on a replayed write with a stream of younger
+  // snoops behind them.
+  localparam int RaceStreamRounds                 = 5;
+  localparam int RaceStreamGap[RaceStreamRounds] = '{24, 26, 30, 34, 36};
+
+  // B handshake cycles per port and ID, to tell when each write of an ID ended
+  longint race_b_times[NumPorts][1 << AxiIdW][$];
+
+  always @(posedge clk)
+    for (int p = 0; p < NumPorts; p++)
+      if (axi_b_valid[p] && axi_b_ready[p]) race_b_times[p][int'(axi_b[p].id)].push_back(cycle);
+
+  longint race_stream_worst;
+  longint race_stream_worst_data;
+  longint race_stream_worst_line;
+  int     race_stream_worst_round;
+
+  function automatic void race_port_load(int port, longint pool[$], int bursts);
+    case (port)
+      0: begin
+        g_axi[0].u_axi.pool        = pool;
+        g_axi[0].u_axi.max_out     = 96;
+        g_axi[0].u_axi.write_pct   = 30;
+        g_axi[0].u_axi.rdcurr_pct  = 0;
+        g_axi[0].u_axi.rand_bursts = bursts;
+      end
+      1: begin
+        g_axi[1].u_axi.pool        = pool;
+        g_axi[1].u_axi.max_out     = 96;
+        g_axi[1].u_axi.write_pct   = 30;
+        g_axi[1].u_axi.rdcurr_pct  = 0;
+        g_axi[1].u_axi.rand_bursts = bursts;
+      end
+      2: begin
+        g_axi[2].u_axi.pool        = pool;
+        g_axi[2].u_axi.max_out     = 96;
+        g_axi[2].u_axi.write_pct   = 30;
+        g_axi[2].u_axi.rdcurr_pct  = 0;
+        g_axi[2].u_axi.rand_bursts = bursts;
+      end
+      default: begin
+        g_axi[3].u_axi.pool        = pool;
+        g_axi[3].u_axi.max_out     = 96;
+        g_axi[3].u_axi.write_pct   = 30;
+        g_axi[3].u_axi.rdcurr_pct  = 0;
+        g_axi[3].u_axi.rand_bursts = bursts;
+      end
+    endcase
+  endfunction
+
+  // Every line of the round gets a head write and a chained write behind it
+  // in bank 1, which fills the bank's 64 trackers. The ports then fill the
+  // other banks while D2H Request is held, the heads complete back to back,
+  // and each chained write replays on the M line its head left.
+  task automatic race_stream_round(int round, int gap, longint pool[$], output int committed);
+    localparam int Count = NumSnpSlots;
+    longint      line[Count];
+    int          cqid[Count];
+    line_t       head_value[Count];
+    line_t       value[Count];
+    longint      written;
+    mesi_e       prior_state[Count];
+    longint      head_b[Count];
+    int          b_base[NumPorts][1 << AxiIdW];
+    logic [31:0] occupancy;
+    int          head_port;
+    int          head_id;
+    int          head_nth;
+    int          trk_max     = 0;
+    int          sent_count  = 0;
+    int          own_request = 0;
+    int          worst_line  = -1;
+    longint      worst       = -1;
+    longint      last_sent   = 0;
+    int          n           = 0;
+    string       tag         = $sformatf("owned_replay_stream round %0d", round);
+    committed = 0;
+
+    for (int p = 0; p < NumPorts; p++)
+      for (int id = 0; id < (1 << AxiIdW); id++) b_base[p][id] = race_b_times[p][id].size();
+
+    // heads, then the chained writes
+    for (int i = 0; i < Count; i++) begin
+      line[i]   = set_line(1, 40 + i, round);
+      value[i]  = u_host.mem_get(line[i]);
+      head_b[i] = -1;
+      u_host.hold(line[i], 1'b1);
+      race_write(i % NumPorts, i % 16, line[i] * LineBytes + 8, 0, 3, 1'b0, value[i], written);
+    end
+    for (int i = 0; i < Count; i++) begin
+      wait_head(line[i], cqid[i]);
+      check(u_host.jobs[cqid[i]].op == D2hRdOwn, {tag, ": head write did not send RdOwn"});
+      head_value[i] = value[i];
+      race_write((i + 1) % NumPorts, i % 16, line[i] * LineBytes + 24, 0, 3, 1'b0, value[i],
+                 written);
+    end
+    clocks(60);
+    for (int i = 0; i < Count; i++)
+      check(race_requests(line[i]) == 1, {tag, ": chained write sent a request behind its head"});
+
+    // full load, D2H Request held
+    u_host.d2h_hold_until[0] = cycle + 100000;
+    for (int p = 0; p < NumPorts; p++) race_port_load(p, pool, 300);
+    for (int k = 0; k < 60 && trk_max < int'(NumTrk); k++) begin
+      apb_read(RegOccTrk, occupancy);
+      if (int'(occupancy[8:0]) > trk_max) trk_max = int'(occupancy[8:0]);
+      clocks(50);
+    end
+    check(trk_max == int'(NumTrk),
+          $sformatf("%s: only %0d of %0d trackers became live", tag, trk_max, NumTrk));
+
+    // heads complete back to back, each line snooped gap cycles after its head's B
+    for (int i = 0; i < Count; i++) begin
+      u_host.script_grant(cqid[i], (i % 2) ? MesiM : MesiE);
+      u_host.script_go(cqid[i]);
+    end
+    for (int i = 0; i < Count; i++) begin
+      while (u_host.jobs.exists(cqid[i]) && !u_host.jobs[cqid[i]].go_sent) begin
+        clocks(1);
+        if (++n > 3000) finish_test({tag, ": head GO was not sent"});
+      end
+    end
+    clocks(10);
+    for (int i = 0; i < Count; i++) begin
+      u_host.script_half(cqid[i], 0);
+      u_host.script_half(cqid[i], 1);
+    end
+    while (sent_count < Count) begin
+      for (int i = 0; i < Count; i++) begin
+        head_port = i % NumPorts;
+        head_id   = i % 16;
+        head_nth  = b_base[head_port][head_id] + ((i < 16) ? 1 : 2);
+        if (head_b[i] < 0 && race_b_times[head_port][head_id].size() >= head_nth)
+          head_b[i] = race_b_times[head_port][head_id][head_nth-1];
+        if (head_b[i] >= 0 && cycle >= head_b[i] + gap && cycle > last_sent &&
+            u_host.cpu_idle(line[i]) && !u_host.snp_accept_at.exists(line[i])) begin
+          check(race_model_state(line[i], prior_state[i]),
+                {tag, ": model state undecided before the snoop"});
+          u_host.script_snoop(line[i], SnpInv);
+          last_sent = cycle;
+          sent_count++;
+        end
+      end
+      clocks(1);
+      if (++n > 3000) finish_test({tag, ": head writes did not complete"});
+    end
+    for (int i = 0; i < Count; i++) race_wait_snoop(line[i], tag);
+
+    // drain
+    u_host.d2h_hold_until[0] = cycle;
+    for (int i = 0; i < Count; i++) u_host.hold(line[i], 1'b0);
+    while (g_axi[0].u_axi.rand_bursts + g_axi[1].u_axi.rand_bursts +
+           g_axi[2].u_axi.rand_bursts + g_axi[3].u_axi.rand_bursts > 0) clocks(100);
+    wait_idle(200000);
+    check(race_errors() == 0, {tag, ": access completed with SLVERR"});
+
+    // Each snoop was answered either from a chained write's commit, whose
+    // bytes it forwards, or before that write replayed, which then needed a
+    // request of its own.
+    for (int i = 0; i < Count; i++) begin
+      longint accept  = u_host.snp_accept_at[line[i]];
+      longint latency = u_host.snp_rsp_at[line[i]] - accept;
+      longint data_at = u_host.snp_data_at.exists(line[i]) ?
+                        u_host.snp_data_at[line[i]] - u_host.snp_rsp_at[line[i]] : -1;
+      line_t  fwd     = u_host.snp_fwd_data.exists(line[i]) ? u_host.snp_fwd_data[line[i]] : '0;
+      string  what    = $sformatf("%s, line 0x%0h", tag, line[i]);
+      race_expect_rsp(line[i], snoop_expect(SnpInv, prior_state[i]), what);
+      check(u_host.snp_fwd_data.exists(line[i]), {what, ": no forwarded data"});
+      check(latency <= RaceSnpBound,
+            $sformatf("%s: response %0d cycles after acceptance, bound %0d", what, latency,
+                      RaceSnpBound));
+      check(data_at >= 0 && data_at <= RaceFwdBound,
+            $sformatf("%s: forwarded data %0d cycles after its response, bound %0d", what,
+                      data_at, RaceFwdBound));
+      if (latency > worst) begin
+        worst      = latency;
+        worst_line = i;
+      end
+      if (latency > race_stream_worst) begin
+        race_stream_worst       = latency;
+        race_stream_worst_data  = data_at;
+        race_stream_worst_line  = line[i];
+        race_stream_worst_round = round;
+      end
+      if (fwd == value[i] && race_requests(line[i]) == 1) begin
+        committed++;
+      end else if (fwd == head_value[i] && race_requests(line[i]) == 2) begin
+        own_request++;
+      end else begin
+        tb_error($sformatf("%s: forwarded data matches %s, and the line saw %0d requests",
+                           what, (fwd == value[i]) ? "both writes"
+                           : (fwd == head_value[i]) ? "the head alone" : "neither write",
+                           race_requests(line[i])));
+      end
+    end
+    $display("%s: gap %0d, %0d trackers live", tag, gap, trk_max);
+    $display("%s: %0d snoops answered from a chained write's commit, %0d before its replay",
+             tag, committed, own_request);
+    $display("%s: worst response %0d cycles after acceptance (line 0x%0h)", tag, worst,
+             line[worst_line]);
+    check(committed > 0, {tag, ": no snoop was answered from a replayed write's commit"});
+
+    // state each line was left in, by the model, and the host copy after it
+    for (int i = 0; i < Count; i++) begin
+      string what = $sformatf("%s, line 0x%0h", tag, line[i]);
+      mesi_e state;
+      check(race_model_state(line[i], state), {what, ": model state undecided at the end"});
+      snoop_and_check(line[i], SnpInv, snoop_expect(SnpInv, state), {what, ": final snoop"});
+      race_host_copy(line[i], what);
+    end
+  endtask
+
+  task automatic test_race_owned_replay_stream();
+    longint pool[$];
+    int     committed;
+    int     total = 0;
+    all_ports_quiet();
+    u_host.bound_clear();
+    race_stream_worst = -1;
+
+    // Bursts reach up to eight lines from their pool line, so the pool keeps
+    // clear of the sets around the stream and of bank 1, whose trackers the
+    // stream already fills. Each round takes new tags so that its bursts miss.
+    for (int round = 0; round < RaceStreamRounds; round++) begin
+      pool.delete();
+      for (int set = 0; set < NumSets; set++)
+        for (int bank = 0; bank < NumBanks; bank++)
+          if (bank != 1 && (set < 36 || set > 40 + NumSnpSlots + 4))
+            pool.push_back(set_line(bank, set, 8 + round));
+      race_stream_round(round, RaceStreamGap[round], pool, committed);
+      total += committed;
+    end
+    $display("owned_replay_stream: %0d of %0d snoops answered from a chained write's commit",
+             total, RaceStreamRounds * NumSnpSlots);
+    $display("owned_replay_stream: worst response %0d cycles after acceptance %s",
+             race_stream_worst,
+             $sformatf("(round %0d, line 0x%0h), its data %0d cycles later",
+                       race_stream_worst_round, race_stream_worst_line,
+                       race_stream_worst_data));
+    race_bound_report("owned_replay_stream");
   endtask
 
   // ===========================================================================
@@ -1226,10 +1484,11 @@
   `HWD_TEST("race_reads_in_order", test_race_reads_in_order())
   `HWD_TEST("race_snoop_load", test_race_snoop_load())
   `HWD_TEST("race_victim_fill_set", test_race_victim_fill_set())
+  `HWD_TEST("race_owned_replay_stream", test_race_owned_replay_stream())
 
   localparam string RaceTestNames = {
     " race_park_go race_victim_snoop race_go_halves race_nodata_snp race_chain",
     " race_t2_victim race_same_set race_park8 race_go_i_upgrade race_wait_no_block",
     " race_chain_replay_m race_refused_same_id race_bound_bubbles race_rdcurr_busy",
-    " race_reads_in_order race_snoop_load race_victim_fill_set "
+    " race_reads_in_order race_snoop_load race_victim_fill_set race_owned_replay_stream "
   };
