@@ -344,6 +344,7 @@ module hwd_tb_top;
   `include "hwd_tb_tests_race.svh"
   `include "hwd_tb_tests_periph.svh"
   `include "hwd_tb_tests_own.svh"
+  `include "hwd_tb_tests_bound.svh"
 
   // ===========================================================================
   // Test selection
@@ -378,7 +379,7 @@ module hwd_tb_top;
 
   function automatic bit known_test(string name);
     string key   = {" ", name, " "};
-    string names = {TestNames, RaceTestNames, PeriphTestNames, OwnTestNames};
+    string names = {TestNames, RaceTestNames, PeriphTestNames, OwnTestNames, BoundTestNames};
     for (int i = 0; i + key.len() <= names.len(); i++)
       if (names.substr(i, i + key.len() - 1) == key) return 1'b1;
     return 1'b0;
