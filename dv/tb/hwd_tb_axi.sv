@@ -83,6 +83,7 @@ module hwd_tb_axi
   int     r_ready_pct  = 80;
   int     b_ready_pct  = 80;
   int     max_out      = 8;
+  bit     one_line     = 1'b0;
 
   int     reads_done;
   int     writes_done;
@@ -143,7 +144,8 @@ module hwd_tb_axi
       b.addr  = line * LineBytes + longint'($urandom % LineBytes);
       b.len   = int'($urandom % max_len);
       last    = (b.addr / nbytes) * nbytes + nbytes * (b.len + 1) - 1;
-      while ((last >> 12) != (b.addr >> 12)) begin
+      while ((last >> 12) != (b.addr >> 12) ||
+             (one_line && last / LineBytes != b.addr / LineBytes)) begin
         b.len--;
         last = (b.addr / nbytes) * nbytes + nbytes * (b.len + 1) - 1;
       end
@@ -151,6 +153,7 @@ module hwd_tb_axi
       b.burst = AxiBurstWrap;
       b.len   = (2 << ($urandom % 4)) - 1;
       if (b.len + 1 > MaxBeats) b.len = MaxBeats - 1;
+      while (one_line && (b.len + 1) * nbytes > LineBytes) b.len = (b.len + 1) / 2 - 1;
       b.addr  = ((line * LineBytes + longint'($urandom % LineBytes)) / nbytes) * nbytes;
     end else begin
       b.burst = AxiBurstFixed;

@@ -1061,11 +1061,16 @@
   // Stream of chained writes replaying on owned lines, under full load
   // ===========================================================================
 
-  // Each round snoops every line a fixed number of cycles after its head's B.
-  // These gaps land some snoops on a replayed write with a stream of younger
-  // snoops behind them.
-  localparam int RaceStreamRounds                 = 5;
-  localparam int RaceStreamGap[RaceStreamRounds] = '{24, 26, 30, 34, 36};
+  // Write replays of a bank are held while a host half is unwritten and are
+  // then granted at least four cycles apart, so the chained writes replay
+  // one by one once the heads' last half is in. Each round snoops the k-th
+  // chained write its offset plus four times k cycles after that half, which
+  // aims the snoop between the write's replay and its completion.
+  localparam int RaceStreamRounds                   = 5;
+  localparam int RaceStreamOffset[RaceStreamRounds] = '{10, 11, 12, 13, 14};
+  localparam int RaceReplaySpacing                  = 4;
+  localparam int RaceChainSpacing                   = 8;
+  localparam int RaceDrainLimit                     = 2000;
 
   // B handshake cycles per port and ID, to tell when each write of an ID ended
   longint race_b_times[NumPorts][1 << AxiIdW][$];
@@ -1079,6 +1084,8 @@
   longint race_stream_worst_line;
   int     race_stream_worst_round;
 
+  // Bursts stay inside their own line, so that no burst of the load reaches
+  // bank 1, whose trackers the stream holds until the heads complete.
   function automatic void race_port_load(int port, longint pool[$], int bursts);
     case (port)
       0: begin
@@ -1086,6 +1093,7 @@
         g_axi[0].u_axi.max_out     = 96;
         g_axi[0].u_axi.write_pct   = 30;
         g_axi[0].u_axi.rdcurr_pct  = 0;
+        g_axi[0].u_axi.one_line    = 1'b1;
         g_axi[0].u_axi.rand_bursts = bursts;
       end
       1: begin
@@ -1093,6 +1101,7 @@
         g_axi[1].u_axi.max_out     = 96;
         g_axi[1].u_axi.write_pct   = 30;
         g_axi[1].u_axi.rdcurr_pct  = 0;
+        g_axi[1].u_axi.one_line    = 1'b1;
         g_axi[1].u_axi.rand_bursts = bursts;
       end
       2: begin
@@ -1100,6 +1109,7 @@
         g_axi[2].u_axi.max_out     = 96;
         g_axi[2].u_axi.write_pct   = 30;
         g_axi[2].u_axi.rdcurr_pct  = 0;
+        g_axi[2].u_axi.one_line    = 1'b1;
         g_axi[2].u_axi.rand_bursts = bursts;
       end
       default: begin
@@ -1107,16 +1117,22 @@
         g_axi[3].u_axi.max_out     = 96;
         g_axi[3].u_axi.write_pct   = 30;
         g_axi[3].u_axi.rdcurr_pct  = 0;
+        g_axi[3].u_axi.one_line    = 1'b1;
         g_axi[3].u_axi.rand_bursts = bursts;
       end
     endcase
   endfunction
 
+  // the n-th write of a port and ID since the base count, -1 before its B
+  function automatic longint race_nth_b(int port, int id, int base, int n);
+    return (race_b_times[port][id].size() >= base + n) ? race_b_times[port][id][base+n-1] : -1;
+  endfunction
+
   // Every line of the round gets a head write and a chained write behind it
   // in bank 1, which fills the bank's 64 trackers. The ports then fill the
   // other banks while D2H Request is held, the heads complete back to back,
-  // and each chained write replays on the M line its head left.
-  task automatic race_stream_round(int round, int gap, longint pool[$], output int committed);
+  // and each chained write replays on the E or M line its head left.
+  task automatic race_stream_round(int round, int offset, longint pool[$], output int waited);
     localparam int Count = NumSnpSlots;
     longint      line[Count];
     int          cqid[Count];
@@ -1124,30 +1140,40 @@
     line_t       value[Count];
     longint      written;
     mesi_e       prior_state[Count];
-    longint      head_b[Count];
     int          b_base[NumPorts][1 << AxiIdW];
     logic [31:0] occupancy;
-    int          head_port;
-    int          head_id;
-    int          head_nth;
-    int          trk_max     = 0;
-    int          sent_count  = 0;
-    int          own_request = 0;
-    int          worst_line  = -1;
-    longint      worst       = -1;
-    longint      last_sent   = 0;
-    int          n           = 0;
-    string       tag         = $sformatf("owned_replay_stream round %0d", round);
-    committed = 0;
+    logic [31:0] slots;
+    longint      last_half;
+    int          trk_max    = 0;
+    int          sent_count = 0;
+    int          late       = 0;
+    int          early      = 0;
+    int          worst_line = -1;
+    longint      worst      = -1;
+    int          n          = 0;
+    string       tag        = $sformatf("owned_replay_stream round %0d", round);
+    waited = 0;
+
+    // previous round drained
+    apb_read(RegOccTrk, occupancy);
+    apb_read(RegOccSnpVb, slots);
+    while (occupancy[8:0] != 0 || slots[5:0] != 0 || slots[20:16] != 0) begin
+      clocks(10);
+      n += 10;
+      if (n > RaceDrainLimit)
+        finish_test($sformatf("%s: %0d trackers, %0d snoop slots and %0d victims still live",
+                              tag, occupancy[8:0], slots[5:0], slots[20:16]));
+      apb_read(RegOccTrk, occupancy);
+      apb_read(RegOccSnpVb, slots);
+    end
 
     for (int p = 0; p < NumPorts; p++)
       for (int id = 0; id < (1 << AxiIdW); id++) b_base[p][id] = race_b_times[p][id].size();
 
-    // heads, then the chained writes
+    // heads, then the chained writes in line order
     for (int i = 0; i < Count; i++) begin
-      line[i]   = set_line(1, 40 + i, round);
-      value[i]  = u_host.mem_get(line[i]);
-      head_b[i] = -1;
+      line[i]  = set_line(1, 40 + i, round);
+      value[i] = u_host.mem_get(line[i]);
       u_host.hold(line[i], 1'b1);
       race_write(i % NumPorts, i % 16, line[i] * LineBytes + 8, 0, 3, 1'b0, value[i], written);
     end
@@ -1155,8 +1181,11 @@
       wait_head(line[i], cqid[i]);
       check(u_host.jobs[cqid[i]].op == D2hRdOwn, {tag, ": head write did not send RdOwn"});
       head_value[i] = value[i];
+    end
+    for (int i = 0; i < Count; i++) begin
       race_write((i + 1) % NumPorts, i % 16, line[i] * LineBytes + 24, 0, 3, 1'b0, value[i],
                  written);
+      clocks(RaceChainSpacing);
     end
     clocks(60);
     for (int i = 0; i < Count; i++)
@@ -1173,11 +1202,12 @@
     check(trk_max == int'(NumTrk),
           $sformatf("%s: only %0d of %0d trackers became live", tag, trk_max, NumTrk));
 
-    // heads complete back to back, each line snooped gap cycles after its head's B
+    // heads complete back to back
     for (int i = 0; i < Count; i++) begin
       u_host.script_grant(cqid[i], (i % 2) ? MesiM : MesiE);
       u_host.script_go(cqid[i]);
     end
+    n = 0;
     for (int i = 0; i < Count; i++) begin
       while (u_host.jobs.exists(cqid[i]) && !u_host.jobs[cqid[i]].go_sent) begin
         clocks(1);
@@ -1189,24 +1219,24 @@
       u_host.script_half(cqid[i], 0);
       u_host.script_half(cqid[i], 1);
     end
-    while (sent_count < Count) begin
-      for (int i = 0; i < Count; i++) begin
-        head_port = i % NumPorts;
-        head_id   = i % 16;
-        head_nth  = b_base[head_port][head_id] + ((i < 16) ? 1 : 2);
-        if (head_b[i] < 0 && race_b_times[head_port][head_id].size() >= head_nth)
-          head_b[i] = race_b_times[head_port][head_id][head_nth-1];
-        if (head_b[i] >= 0 && cycle >= head_b[i] + gap && cycle > last_sent &&
-            u_host.cpu_idle(line[i]) && !u_host.snp_accept_at.exists(line[i])) begin
-          check(race_model_state(line[i], prior_state[i]),
-                {tag, ": model state undecided before the snoop"});
-          u_host.script_snoop(line[i], SnpInv);
-          last_sent = cycle;
-          sent_count++;
-        end
+    for (int i = 0; i < Count; i++) begin
+      while (u_host.jobs.exists(cqid[i])) begin
+        clocks(1);
+        if (++n > 3000) finish_test({tag, ": head halves were not sent"});
       end
-      clocks(1);
-      if (++n > 3000) finish_test({tag, ": head writes did not complete"});
+    end
+    last_half = cycle;
+
+    // one snoop per chained write, spaced like the replays
+    while (sent_count < Count) begin
+      if (cycle >= last_half + offset + RaceReplaySpacing * sent_count) begin
+        check(race_model_state(line[sent_count], prior_state[sent_count]),
+              {tag, ": model state undecided before the snoop"});
+        u_host.script_snoop(line[sent_count], SnpInv);
+        sent_count++;
+      end else begin
+        clocks(1);
+      end
     end
     for (int i = 0; i < Count; i++) race_wait_snoop(line[i], tag);
 
@@ -1218,18 +1248,24 @@
     wait_idle(200000);
     check(race_errors() == 0, {tag, ": access completed with SLVERR"});
 
-    // Each snoop was answered either from a chained write's commit, whose
-    // bytes it forwards, or before that write replayed, which then needed a
-    // request of its own.
+    // A snoop that forwards both writes' bytes by the chained write's B was
+    // answered by that write's completion, so it waited on the replayed
+    // write. One answered later came after the commit, and one answered
+    // before the replay forwards the head's line alone and leaves the
+    // chained write a request of its own.
     for (int i = 0; i < Count; i++) begin
       longint accept  = u_host.snp_accept_at[line[i]];
-      longint latency = u_host.snp_rsp_at[line[i]] - accept;
+      longint rsp_at  = u_host.snp_rsp_at[line[i]];
+      longint latency = rsp_at - accept;
       longint data_at = u_host.snp_data_at.exists(line[i]) ?
-                        u_host.snp_data_at[line[i]] - u_host.snp_rsp_at[line[i]] : -1;
+                        u_host.snp_data_at[line[i]] - rsp_at : -1;
+      int     port    = (i + 1) % NumPorts;
+      longint chain_b = race_nth_b(port, i % 16, b_base[port][i % 16], (i < 16) ? 1 : 2);
       line_t  fwd     = u_host.snp_fwd_data.exists(line[i]) ? u_host.snp_fwd_data[line[i]] : '0;
       string  what    = $sformatf("%s, line 0x%0h", tag, line[i]);
       race_expect_rsp(line[i], snoop_expect(SnpInv, prior_state[i]), what);
       check(u_host.snp_fwd_data.exists(line[i]), {what, ": no forwarded data"});
+      check(chain_b >= 0, {what, ": chained write got no B"});
       check(latency <= RaceSnpBound,
             $sformatf("%s: response %0d cycles after acceptance, bound %0d", what, latency,
                       RaceSnpBound));
@@ -1246,10 +1282,12 @@
         race_stream_worst_line  = line[i];
         race_stream_worst_round = round;
       end
-      if (fwd == value[i] && race_requests(line[i]) == 1) begin
-        committed++;
+      if (fwd == value[i] && race_requests(line[i]) == 1 && rsp_at <= chain_b) begin
+        waited++;
+      end else if (fwd == value[i] && race_requests(line[i]) == 1) begin
+        late++;
       end else if (fwd == head_value[i] && race_requests(line[i]) == 2) begin
-        own_request++;
+        early++;
       end else begin
         tb_error($sformatf("%s: forwarded data matches %s, and the line saw %0d requests",
                            what, (fwd == value[i]) ? "both writes"
@@ -1257,12 +1295,13 @@
                            race_requests(line[i])));
       end
     end
-    $display("%s: gap %0d, %0d trackers live", tag, gap, trk_max);
-    $display("%s: %0d snoops answered from a chained write's commit, %0d before its replay",
-             tag, committed, own_request);
+    $display("%s: offset %0d, %0d trackers live", tag, offset, trk_max);
+    $display("%s: %0d snoops waited on a replayed write, %0d came after its commit", tag,
+             waited, late);
+    $display("%s: %0d snoops came before the replay", tag, early);
     $display("%s: worst response %0d cycles after acceptance (line 0x%0h)", tag, worst,
              line[worst_line]);
-    check(committed > 0, {tag, ": no snoop was answered from a replayed write's commit"});
+    check(waited > 0, {tag, ": no snoop waited on a replayed write"});
 
     // state each line was left in, by the model, and the host copy after it
     for (int i = 0; i < Count; i++) begin
@@ -1276,26 +1315,23 @@
 
   task automatic test_race_owned_replay_stream();
     longint pool[$];
-    int     committed;
+    int     waited;
     int     total = 0;
     all_ports_quiet();
     u_host.bound_clear();
     race_stream_worst = -1;
 
-    // Bursts reach up to eight lines from their pool line, so the pool keeps
-    // clear of the sets around the stream and of bank 1, whose trackers the
-    // stream already fills. Each round takes new tags so that its bursts miss.
+    // each round takes new tags, so that its bursts miss
     for (int round = 0; round < RaceStreamRounds; round++) begin
       pool.delete();
       for (int set = 0; set < NumSets; set++)
         for (int bank = 0; bank < NumBanks; bank++)
-          if (bank != 1 && (set < 36 || set > 40 + NumSnpSlots + 4))
-            pool.push_back(set_line(bank, set, 8 + round));
-      race_stream_round(round, RaceStreamGap[round], pool, committed);
-      total += committed;
+          if (bank != 1) pool.push_back(set_line(bank, set, 8 + round));
+      race_stream_round(round, RaceStreamOffset[round], pool, waited);
+      total += waited;
     end
-    $display("owned_replay_stream: %0d of %0d snoops answered from a chained write's commit",
-             total, RaceStreamRounds * NumSnpSlots);
+    $display("owned_replay_stream: %0d of %0d snoops waited on a replayed write", total,
+             RaceStreamRounds * NumSnpSlots);
     $display("owned_replay_stream: worst response %0d cycles after acceptance %s",
              race_stream_worst,
              $sformatf("(round %0d, line 0x%0h), its data %0d cycles later",
