@@ -474,8 +474,10 @@ in the victim buffer waits for the eviction's Cmp before it sends its request.
 Reads
 -----
 
-A read hit returns the line from the data array. A read miss allocates a way,
-chosen by tree pseudo-LRU among the ways that are not busy, and a tracker. The
+A read hit returns the line from the data array. A read miss allocates a way
+and a tracker. The way is the lowest invalid way of the set when there is
+one, so a miss into a set with an invalid way evicts nothing. Otherwise it is
+chosen by tree pseudo-LRU among the ways that are not busy. The
 tracker sends RdShared. The host answers with GO (state S or I) and two data
 halves, in any order. Each half is written into the way and into the port's
 read buffer as it arrives. When GO and both halves are in and written, the
