@@ -33,7 +33,8 @@ clock on ASAP7.
   ASAP7 macros, tree pseudo-LRU, snoops ahead of device requests.
 - 256 device request trackers with same-line chains, GO and data halves
   matched in any order on two data lanes, a host half array per bank so that
-  write completions write whole lines, and 16 commit lines per bank.
+  every write completion writes a whole line (a chained write that replays
+  on an owned line loads the line there first), and 16 commit lines per bank.
 - 32 snoop slots, each with its own data line. A snoop to a line whose
   tracker owns it parks at presentation and is answered by that tracker's
   completion in the same pipeline pass.
@@ -62,7 +63,7 @@ synthesis the OpenROAD flow scripts with the ASAP7 platform (`$FLOW_HOME`).
 | `make test` | builds the top-level and unit testbenches and runs every test on its fixed seed; tests listed as known issues are reported and do not fail the run |
 | `make model` | the two rumur protocol models (outside CI) |
 | `make mutants` | plants each mutant of `dv/mutants/mutants.tsv` in a copy of the RTL and runs its test (outside CI, see known issues) |
-| `make synth` | ASAP7 synthesis and slow-corner timing (outside CI) |
+| `make synth` | ASAP7 synthesis of every unit copy side by side (`HWD_SYNTH_JOBS`, default 3), the top with the units as black boxes, and slow-corner timing of the whole design as one netlist (outside CI); `make synth DESIGN_NAME=<unit>` does one unit |
 
 The test command that CI runs is `make lint elab test` (through `.ci/run`).
 
@@ -76,11 +77,14 @@ Targets are those of the requirements.
 | First R beat of an idle read hit after AR acceptance | 8 cycles | 7 cycles | `make test` (`uc3_hit_latency`, `read_miss_hit`) |
 | Read hit behind a pending miss, miss's tracker slice full | not delayed | 7 cycles | `make test` (`uc3_hit_latency`) |
 | H2D Data rate, sequential reads on four ports, 192-cycle host round trip, 8 D2H credits per channel | 0.9 lines per cycle | 0.999 lines per cycle | `make test` (`uc4_stream`) |
-| Snoop response after acceptance under full load, D2H Request held 4,000 cycles | 40 cycles | 15 cycles (seed 1), 20 cycles (seed 4) | `make test` (`race_snoop_load`) |
+| Snoop response after acceptance under full load, D2H Request held 4,000 cycles | 40 cycles | 13 cycles (seeds 1 and 4) | `make test` (`race_snoop_load`) |
+| 32 queued snoops in one bank behind tag writes, merges and parked completions, response after acceptance | 40 cycles | 40 cycles (seed 1), 39 cycles (seed 3) | `make test` (`race_snoop_queue_bank`) |
+| Snoops parked on 32 chained writes that replayed on owned lines of one bank, response after acceptance | 40 cycles | 16 cycles | `make test` (`race_owned_replay_stream`) |
 | Eight snoops parked on writes of one bank, response after the last half | 40 cycles | 18 cycles | `make test` (`race_park8`) |
 | 32 snoops parked on writes of one bank, response after the last half | 40 cycles | 26 cycles | `make test` (`race_bound_bubbles`) |
 | Snoop parked on an ownership read while R is held back, response after the last half | 40 cycles | 12 cycles | `make test` (`own_no_rbeat_wait`) |
-| Forwarded data after its response, in every snoop bound test | 8 cycles | 2 cycles | `make test` (`race_snoop_load`, `race_park8`, `race_bound_bubbles`) |
+| Forwarded data after its response, in every snoop bound test | 8 cycles | 2 cycles | `make test` (`race_snoop_load`, `race_park8`, `race_bound_bubbles`, `race_snoop_queue_bank`, `race_owned_replay_stream`) |
+| Read miss under a hit at the bank every cycle on the fill's way, first R beat after the last half | 20 cycles (the test's limit from the plan's fill stall rule) | 20 cycles | `make test` (`fill_stall_hits`) |
 | Flush by range under traffic: lines lost, left owned, written twice | 0 | 0, 0, 0 (16 owned lines written back or forwarded) | `make test` (`uc5_flush_traffic`) |
 | Protocol models, states explored without error | no error | 1,629,711, 866,677, 916,852 and 385,566 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
 | `make test` wall time, 8 cores | 10 minutes | 275 s (top-level and unit suites in parallel) | `make test` through `.ci/run` |
@@ -111,11 +115,13 @@ and `dv/unit/known_issues.txt`, so they are reported without failing CI.
 
 | Issue | Reason |
 |---|---|
-| `race_chain_replay_m` fails its timing check | in 20 of 54 cases the snoop is answered as fast as on an idle line, so the test cannot show that it waited on the owned replay; its window was set on the previous snoop path (data matches the reference model in every case) |
-| A stream of chained write commits on owned lines can miss the snoop bound | such a commit merges over its way and costs a second bank cycle; a snoop parked on the last of 32 in one bank would wait about 46 cycles (computed in the microarchitecture document, no test) |
-| The snoop bound for queued snoops holds with no margin | with all 32 slots in one bank the computed worst case is 40 cycles, which counts one tag write or merge bubble granted before the queue formed |
-| `hwd_victim_buf` has 107 ps of slack before placement | the combinational search output that each bank reads at T1; it may fail after placement |
-| Synthesis of the whole design did not finish | gate mapping of about 594 modules at about one minute each did not finish in the time available; figures are per unit |
+| The snoop bound for queued snoops holds with no margin | with all 32 slots in one bank the computed worst case is 40 cycles, and `race_snoop_queue_bank` measures exactly 40 on seed 1 |
+| `fill_stall_hits` passes with no margin | its worst miss takes 20 cycles against its own limit of 20, so one more cycle on the fill path fails it |
+| A write replay can wait on a stream of host write data | a chained write's replay is held while any write tracker of its bank has a half not yet written (so that its line load never delays a host half by more than a cycle); under unbroken write data into one bank it waits for the whole stream, with no stated bound and no test |
+| An urgent resend can wait behind a plain one | a parked tracker's urgent resend request can sit behind a plain request of the same bank at a port that is busy with other banks' urgent resends (found by reading, no test) |
+| Two halves for the same host half array position | when both data lanes carry halves of the same position, the wait of the second has no stated bound (found by reading, no test) |
+| Reset recovery fails before placement | the synchronized reset drives about 30,000 asynchronous reset pins through one cell, because synthesis inserts no buffers; its recovery checks fail by up to 181 ns until a buffer tree is built at placement, which is not run here |
+| The worst register path crosses four units | from the snoop engine's presented op through the bank pipeline, the tracker slice's address compare and the bank arbiter into a port's write buffer, +240 ps before placement; it is likely to need a register stage after placement |
 | Mutants are not in CI | `make mutants` runs, but on the previous RTL 10 of 30 rows survived and two ended on the wall clock; the table was redrawn for the changed lines (seed 2) and has not been run in full on this revision |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
 | Not built | `make coverage`, `make formal`, `make pnr`, gate-level simulation |
