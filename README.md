@@ -85,27 +85,42 @@ Targets are those of the requirements.
 | Snoop parked on an ownership read while R is held back, response after the last half | 40 cycles | 12 cycles | `make test` (`own_no_rbeat_wait`) |
 | Forwarded data after its response, in every snoop bound test | 8 cycles | 2 cycles | `make test` (`race_snoop_load`, `race_park8`, `race_bound_bubbles`, `race_snoop_queue_bank`, `race_owned_replay_stream`) |
 | Read miss under a hit at the bank every cycle on the fill's way, first R beat after the last half | 20 cycles (the test's limit from the plan's fill stall rule) | 20 cycles | `make test` (`fill_stall_hits`) |
-| Flush by range under traffic: lines lost, left owned, written twice | 0 | 0, 0, 0 (16 owned lines written back or forwarded) | `make test` (`uc5_flush_traffic`) |
+| Flush by range under traffic: lines lost, left owned, written twice | 0 | 0, 0, 0 (15 owned lines written back or forwarded) | `make test` (`uc5_flush_traffic`) |
 | Protocol models, states explored without error | no error | 1,629,711, 866,677, 916,852 and 385,566 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
-| `make test` wall time, 8 cores | 10 minutes | 275 s (top-level and unit suites in parallel) | `make test` through `.ci/run` |
+| `make test` wall time, 8 cores | 10 minutes | 393 s (top-level and unit suites in parallel, 114 tests) | `make test` through `.ci/run` |
 
-Synthesis of the whole design did not finish (see known issues), so timing
-was taken unit by unit with `make synth DESIGN_NAME=<unit>` (ASAP7, slow
-corner, 2,604 ps, before placement). The figures below were taken during
-this revision's development: `hwd_axi_port`, `hwd_data_array`,
-`hwd_trk_slice` and `hwd_snoop_eng` on their final RTL, `hwd_bank_pipe` and
-`hwd_victim_buf` before their last changes to the retry kick and the victim
-entry offers, and `hwd_chan_ctrl` on the previous revision.
+`make synth` synthesized the whole design on this revision's RTL (ASAP7, slow
+corner, 2,604 ps, before placement, ideal clock). Each of the 19 unit copies
+is synthesized once, the top with the units as black boxes, and OpenSTA
+times the linked netlist with input and output delays on every port. The
+run took 45 minutes of synthesis with five unit runs at a time and 36
+minutes of timing. The totals are 2,059,121 cells, 671,701 um2 and 268
+macros (140 fakeram7_256x256, 24 fakeregfile_128x64, 104 fakeregfile_64x64).
 
-| Unit | Cells | Area (um2) | Macros | Worst slack (ps) |
+The table below gives the units, one row for each set of identical copies.
+
+| Unit | Copies | Cells each | Area each (um2) | Macros each |
 |---|---|---|---|---|
-| `hwd_bank_pipe` | 31,219 | 13,682 | 3 fakeram7_256x256, 6 fakeregfile_128x64 | +540 |
-| `hwd_data_array` | 132,047 | 105,606 | 32 fakeram7_256x256, 8 fakeregfile_64x64 | +943 |
-| `hwd_trk_slice` | 84,481 | 9,893 | none | +259 |
-| `hwd_axi_port` | 166,712 | 26,115 | 16 fakeregfile_64x64 | +149 |
-| `hwd_victim_buf` | 121,868 | 14,167 | none | +107 |
-| `hwd_snoop_eng` | 201,652 | 25,666 | none | +615 |
-| `hwd_chan_ctrl` | 37,264 | 6,876 | 8 fakeregfile_64x64 | +436 |
+| `hwd_data_array` | 4 | 130,968 | 105,554 | 32 fakeram7_256x256, 8 fakeregfile_64x64 |
+| `hwd_axi_port` | 4 | 164,785 to 168,478 | 25,994 to 26,235 | 16 fakeregfile_64x64 |
+| `hwd_trk_slice` | 4 | 84,516 to 84,761 | 9,916 to 9,934 | none |
+| `hwd_bank_pipe` | 4 | 30,121 to 31,202 | 13,646 to 13,711 | 3 fakeram7_256x256, 6 fakeregfile_128x64 |
+| `hwd_snoop_eng` | 1 | 247,962 | 29,399 | none |
+| `hwd_victim_buf` | 1 | 121,786 | 14,246 | none |
+| `hwd_chan_ctrl` | 1 | 36,640 | 6,883 | 8 fakeregfile_64x64 |
+
+The worst slack of each path group is listed below.
+
+| Group | Violating endpoints | Worst slack |
+|---|---|---|
+| register to register | 0 | +82 ps |
+| input to register | 0 | +542 ps |
+| register to output | 0 | +808 ps |
+| recovery of asynchronous resets | 30,384 | -181 ns (see known issues) |
+
+The worst register path starts at the snoop engine's presented op and runs
+through the bank pipeline, the tracker slice's address compare and the bank
+arbiter into the tracker scheduler's op register.
 
 ## Known issues
 
@@ -120,8 +135,8 @@ and `dv/unit/known_issues.txt`, so they are reported without failing CI.
 | A write replay can wait on a stream of host write data | a chained write's replay is held while any write tracker of its bank has a half not yet written (so that its line load never delays a host half by more than a cycle); under unbroken write data into one bank it waits for the whole stream, with no stated bound and no test |
 | An urgent resend can wait behind a plain one | a parked tracker's urgent resend request can sit behind a plain request of the same bank at a port that is busy with other banks' urgent resends (found by reading, no test) |
 | Two halves for the same host half array position | when both data lanes carry halves of the same position, the wait of the second has no stated bound (found by reading, no test) |
-| Reset recovery fails before placement | the synchronized reset drives about 30,000 asynchronous reset pins through one cell, because synthesis inserts no buffers; its recovery checks fail by up to 181 ns until a buffer tree is built at placement, which is not run here |
-| The worst register path crosses four units | from the snoop engine's presented op through the bank pipeline, the tracker slice's address compare and the bank arbiter into a port's write buffer, +240 ps before placement; it is likely to need a register stage after placement |
-| Mutants are not in CI | `make mutants` runs, but on the previous RTL 10 of 30 rows survived and two ended on the wall clock; the table was redrawn for the changed lines (seed 2) and has not been run in full on this revision |
+| Reset recovery fails before placement | the synchronized reset drives 30,384 asynchronous reset pins through one cell, because synthesis inserts no buffers; their recovery checks fail by up to 181 ns (`make synth`) until a buffer tree is built at placement, which is not run here, so the design's reported WNS and TNS are these paths |
+| The worst register path has 82 ps of slack before placement | from the snoop engine's presented op through the bank pipeline, the tracker slice's address compare and the bank arbiter into the tracker scheduler's op register; the write replay hold added the grant to the scheduler's replay pick, and holding write replays while one is offered, not when it is granted, would take the grant off that path; likely to fail after placement |
+| Mutants are not in CI | the whole table (30 rows) last ran on the revision before the owned replay loads: 18 killed, 11 survived, one row gone (m030, its line rewritten), no wall-clock ends. Since then new tests were run against m008 and m041 (`trk fair`), m025 (`snp dup_hold`), m036 (`ways_free_first`) and m039 (`fill_stall_hits`) and kill them, and m014, m027 and m028 are killed by `err_rsp_cqid`, `reg_map` and `flush_range`, but the table still names the tests that miss them. m015 changes only an assertion's input and has no equivalence proof yet. m001 (a retry slot reserved one cycle too long) and m010 (the victim pull order) change only order or throughput and have neither a test nor a waiver. The table has not been run on this revision |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
 | Not built | `make coverage`, `make formal`, `make pnr`, gate-level simulation |
