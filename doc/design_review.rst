@@ -170,7 +170,7 @@ unless named as unit tests, and models are those of ``make model``.
      - A write replay that hits E or M counts as having its GO. It requests
        its resend at once, and snoops to the line park on it until its
        completion retires.
-     - ``race_chain_replay_m`` (its timing check is a known issue); message model
+     - ``race_chain_replay_m``, ``race_owned_replay_stream``; message model
    * - S5
      - Two same-ID writes to one line: the older is refused at T2 while the
        younger is in T1, and the younger is accepted a cycle later when a
