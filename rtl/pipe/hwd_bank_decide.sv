@@ -665,6 +665,7 @@ module hwd_bank_decide
   `HWD_ASSERT(a_whole_write_no_merge,
               t2_valid_i && (t2_op_i.kind == OpComplete) && t2_op_i.write && data_op_valid
               |-> data_op.op == DataWrite, clk_i, rst_ni)
+
   // a snoop decided one cycle behind an owning replay parks on it
   logic     owned_replay_q;
   trk_idx_t owned_replay_idx_q;
