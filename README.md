@@ -135,6 +135,7 @@ and `dv/unit/known_issues.txt`, so they are reported without failing CI.
 | A write replay can wait on a stream of host write data | a chained write's replay is held while any write tracker of its bank has a half not yet written (so that its line load never delays a host half by more than a cycle); under unbroken write data into one bank it waits for the whole stream, with no stated bound and no test |
 | An urgent resend can wait behind a plain one | a parked tracker's urgent resend request can sit behind a plain request of the same bank at a port that is busy with other banks' urgent resends (found by reading, no test) |
 | Two halves for the same host half array position | when both data lanes carry halves of the same position, the wait of the second has no stated bound (found by reading, no test) |
+| A blocked bank can stall a port's other banks | once a port holds a deep backlog of requests refused by one bank (for example a bank whose trackers are all held), it stops accepting AR for every bank; the interface specification makes no promise either way (seen in `race_owned_replay_stream` before its load was kept off the busy bank) |
 | Reset recovery fails before placement | the synchronized reset drives 30,384 asynchronous reset pins through one cell, because synthesis inserts no buffers; their recovery checks fail by up to 181 ns (`make synth`) until a buffer tree is built at placement, which is not run here, so the design's reported WNS and TNS are these paths |
 | The worst register path has 82 ps of slack before placement | from the snoop engine's presented op through the bank pipeline, the tracker slice's address compare and the bank arbiter into the tracker scheduler's op register; the write replay hold added the grant to the scheduler's replay pick, and holding write replays while one is offered, not when it is granted, would take the grant off that path; likely to fail after placement |
 | Mutants are not in CI | the whole table (30 rows) last ran on the revision before the owned replay loads: 18 killed, 11 survived, one row gone (m030, its line rewritten), no wall-clock ends. Since then new tests were run against m008 and m041 (`trk fair`), m025 (`snp dup_hold`), m036 (`ways_free_first`) and m039 (`fill_stall_hits`) and kill them, and m014, m027 and m028 are killed by `err_rsp_cqid`, `reg_map` and `flush_range`, but the table still names the tests that miss them. m015 changes only an assertion's input and has no equivalence proof yet. m001 (a retry slot reserved one cycle too long) and m010 (the victim pull order) change only order or throughput and have neither a test nor a waiver. The table has not been run on this revision |
