@@ -194,8 +194,10 @@ def main():
 
     if picks:
         first = next_id - len(picks)
+        span = (f"row m{first:03d}" if len(picks) == 1
+                else f"rows m{first:03d} to m{next_id - 1:03d}")
         draws.append(f"# Draw {len([d for d in draws if d.startswith('# Draw')]) + 1}: "
-                     f"seed {args.seed}, rows m{first:03d} to m{next_id - 1:03d}")
+                     f"seed {args.seed}, {span}")
 
     with open(TABLE, "w") as table:
         table.write("\n".join(HEADER + draws) + "\n")
