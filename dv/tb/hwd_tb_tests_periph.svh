@@ -911,6 +911,164 @@
     check(mon_evict_dup == 0, "a line was evicted twice");
   endtask
 
+  // Line address by the specification's field positions (bank 1:0, set 9:2,
+  // tag 45:10), independent of the package widths.
+  function automatic longint spec_line(int bank, int set, longint tag);
+    return (tag << 10) | (longint'(set) << 2) | longint'(bank & 3);
+  endfunction
+
+  // The probe is a two-beat hit. Its first R beat may come later than the
+  // idle figure by the lookups that the flush walk and the retries take in
+  // round robin, so an allowance is added to the 8-cycle target.
+  localparam int IdleHitLimit  = 8;
+  localparam int HitAllowance  = 4;
+  localparam int ProbeTimeout  = 400;
+
+  // outside-range hit from the port that holds the refused requests
+  task automatic retry_room_probe(int port, longint line, int id, string what,
+                                  inout longint worst);
+    longint start = cycle;
+    longint latency;
+    logic [31:0] value;
+    int     prior = port_done(port);
+    read(port, mk(id, line * LineBytes));
+    while (port_done(port) == prior && cycle - start < ProbeTimeout) clocks(1);
+    if (port_done(port) == prior) begin
+      tb_error($sformatf("%s: hit outside the range on port %0d not served in %0d cycles",
+                         what, port, ProbeTimeout));
+      return;
+    end
+    latency = port_latency(port);
+    if (latency > worst) worst = latency;
+    $display("[%0d] %s: first R beat %0d cycles after AR acceptance, %0d cycles from the request to the last beat",
+             cycle, what, latency, cycle - start);
+    check(latency <= IdleHitLimit + HitAllowance,
+          $sformatf("%s: hit took %0d cycles, limit %0d", what, latency,
+                    IdleHitLimit + HitAllowance));
+    reg_read(RegFlushStatus, value);
+    check(value[0], $sformatf("%s: the flush ended before the hit was checked", what));
+  endtask
+
+  function automatic bit listed(longint line, longint lines[$]);
+    foreach (lines[i]) if (lines[i] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // three refused reads in one port's retry list for one bank leave room for
+  // a fourth request to that bank
+  task automatic test_flush_retry_room();
+    int     port = seed % NumPorts;
+    int     bank = (seed + 1) % 4;
+    longint base = spec_line(0, 0, 1);
+    longint limit = spec_line(3, 255, 16);
+    longint hit = spec_line(bank, 120, 40);
+    longint dirty[$];
+    longint refused[$];
+    longint spare[$];
+    int     rd_before[$];
+    int     done_before;
+    int     errors_before;
+    int     pulled;
+    int     released;
+    int     n;
+    longint worst = 0;
+    wait_init();
+    all_ports_quiet();
+
+    // M lines in range and an S line outside it, all in one bank
+    for (int k = 0; k < 6; k++) begin
+      dirty.push_back(spec_line(bank, 100 + k, 1 + k));
+      write(k % NumPorts, mk(k, dirty[k] * LineBytes), k[0]);
+    end
+    for (int k = 0; k < 3; k++) refused.push_back(dirty[k]);
+    for (int k = 3; k < 6; k++) spare.push_back(dirty[k]);
+    read(port, mk(7, hit * LineBytes));
+    wait_idle();
+
+    // flush with every Cmp held, busy once all six lines are pulled
+    u_host.hold_cmp = 1'b1;
+    flush_start(1'b0, base, limit);
+    n = 0;
+    do begin
+      clocks(10);
+      pulled = 0;
+      foreach (u_host.jobs[c])
+        if (u_host.is_evict(u_host.jobs[c].op) && u_host.jobs[c].data_seen &&
+            listed(u_host.jobs[c].line, dirty)) pulled++;
+      if (++n > 500) finish_test($sformatf("%0d of 6 dirty lines pulled by the flush", pulled));
+    end while (pulled < 6);
+    flush_expect_busy("Cmps of the flush held");
+
+    // three in-range reads of one port and bank, refused for the flush
+    done_before   = port_done(port);
+    errors_before = port_errors(port);
+    foreach (refused[i]) begin
+      rd_before.push_back(u_host.count_op(refused[i], D2hRdShared));
+      read(port, mk(8 + i, refused[i] * LineBytes));
+    end
+    clocks(60);
+    check(port_done(port) == done_before, "a read inside the range completed during the flush");
+    retry_room_probe(port, hit, 12, "three refused reads waiting", worst);
+
+    // A tracker retire and a victim entry release each retry the waiting reads,
+    // which are refused again. Each is followed by a probe, because a retry must
+    // not leave the list looking fuller than it is.
+    for (int r = 0; r < 2; r++) begin
+      longint miss = spec_line(bank, 130 + r, 50);
+      int     cqid;
+      int     prior = port_done(port);
+      read(port, mk(13, miss * LineBytes));
+      n = 0;
+      while (port_done(port) == prior && n < ProbeTimeout) begin
+        cqid = job_of(miss);
+        if (cqid >= 0 && cqid < NumTrk)
+          check(cqid[7:6] == bank, $sformatf("miss to line 0x%0h of bank %0d sent with CQID %0d",
+                                             miss, bank, cqid));
+        clocks(1);
+        n++;
+      end
+      check(port_done(port) == prior + 1,
+            $sformatf("miss outside the range on port %0d not served during the flush", port));
+      retry_room_probe(port, hit, 12, $sformatf("after tracker retire %0d", r + 1), worst);
+
+      released = 0;
+      foreach (u_host.jobs[c])
+        if (released == 0 && u_host.is_evict(u_host.jobs[c].op) && u_host.jobs[c].data_seen &&
+            u_host.jobs[c].cmp_at == Forever && listed(u_host.jobs[c].line, spare)) begin
+          u_host.script_cmp(c);
+          released = 1;
+        end
+      check(released == 1, "no held Cmp left to release");
+      clocks(30);
+      retry_room_probe(port, hit, 12, $sformatf("after victim release %0d", r + 1), worst);
+    end
+
+    // still refused while the flush is busy
+    flush_expect_busy("Cmps of the flush held after the probes");
+    check(port_done(port) == done_before + 7,
+          $sformatf("port %0d completed %0d transfers during the flush, expected 7", port,
+                    port_done(port) - done_before));
+    foreach (refused[i])
+      check(u_host.count_op(refused[i], D2hRdShared) == rd_before[i],
+            $sformatf("read of line 0x%0h in range sent during the flush", refused[i]));
+    $display("flush retry room: port %0d, bank %0d, worst probe hit %0d cycles (limit %0d + %0d)",
+             port, bank, worst, IdleHitLimit, HitAllowance);
+
+    // flush end, then the refused reads complete with the written-back data
+    u_host.hold_cmp = 1'b0;
+    void'(release_cmps(-1));
+    flush_wait(5000);
+    wait_idle();
+    check(port_done(port) == done_before + 10,
+          $sformatf("port %0d completed %0d transfers, expected 10", port,
+                    port_done(port) - done_before));
+    check(port_errors(port) == errors_before, "a read on the probed port returned SLVERR");
+    foreach (refused[i])
+      check(u_host.count_op(refused[i], D2hRdShared) == rd_before[i] + 1,
+            $sformatf("read of line 0x%0h in range sent %0d RdShared after the flush", refused[i],
+                      u_host.count_op(refused[i], D2hRdShared) - rd_before[i]));
+  endtask
+
   // ===========================================================================
   // Error log, one test per class
   // ===========================================================================
@@ -1573,6 +1731,7 @@
   `HWD_TEST("flush_range", test_flush_range())
   `HWD_TEST("flush_all", test_flush_all())
   `HWD_TEST("flush_victim_credit", test_flush_victim_credit())
+  `HWD_TEST("flush_retry_room", test_flush_retry_room())
   `HWD_TEST("err_rsp_idle", test_err_rsp_idle())
   `HWD_TEST("err_data_cqid", test_err_data_cqid())
   `HWD_TEST("err_dup_go", test_err_dup_go())
@@ -1592,8 +1751,8 @@
   `HWD_TEST("uc5_flush_traffic", test_uc5_flush_traffic())
 
   localparam string PeriphTestNames = {
-    " reg_map reg_occupancy flush_range flush_all flush_victim_credit err_rsp_idle",
-    " err_data_cqid err_dup_go err_dup_half err_data_none err_go_state err_pull_order",
-    " err_cmp_order err_snp_dup err_req_credit err_rsp_credit err_data_credit",
+    " reg_map reg_occupancy flush_range flush_all flush_victim_credit flush_retry_room",
+    " err_rsp_idle err_data_cqid err_dup_go err_dup_half err_data_none err_go_state",
+    " err_pull_order err_cmp_order err_snp_dup err_req_credit err_rsp_credit err_data_credit",
     " reset_all_trackers reset_mid_traffic uc3_hit_latency uc4_stream uc5_flush_traffic "
   };
