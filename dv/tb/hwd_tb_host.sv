@@ -199,13 +199,16 @@ module hwd_tb_host
     return (high <= low) ? low : low + int'($urandom % (high - low + 1));
   endfunction
 
+  // Returns -1 when every UQID is in use. The caller then sends nothing and
+  // tries again on the next clock, so a leak ends on the watchdog instead of
+  // hanging the simulator inside one time step.
   function automatic int alloc_uqid();
-    int u;
-    do begin
-      u = next_uqid;
+    for (int n = 0; n < (1 << UqidW); n++) begin
+      int u = next_uqid;
       next_uqid = (next_uqid + 1) % (1 << UqidW);
-    end while (uqid_snoop.exists(u) || uqid_pull.exists(u) || inject_uqid.exists(u));
-    return u;
+      if (!uqid_snoop.exists(u) && !uqid_pull.exists(u) && !inject_uqid.exists(u)) return u;
+    end
+    return -1;
   endfunction
 
   function automatic bit has_data(d2h_req_op_e op);
@@ -700,6 +703,7 @@ module hwd_tb_host
           if (cpu[line].need_snoop && !cpu[line].snp_sent) begin
             automatic cpu_t c = cpu[line];
             c.uqid     = alloc_uqid();
+            if (c.uqid < 0) break;
             c.snp_sent = 1'b1;
             c.sent_at  = cycle;
             uqid_snoop[c.uqid] = int'(line);
@@ -746,16 +750,19 @@ module hwd_tb_host
             sent = 1'b1;
           end else if (is_evict(j.op) && !j.pull_sent && j.pull_at <= cycle &&
                        !snoop_live(line)) begin
-            j.pull_uqid = alloc_uqid();
-            uqid_pull[j.pull_uqid] = c;
-            h2d_rsp_o.opcode <= H2dWritePull;
-            h2d_rsp_o.state  <= MesiI;
-            h2d_rsp_o.cqid   <= cqid_t'(c);
-            h2d_rsp_o.uqid   <= uqid_t'(j.pull_uqid);
-            ref_writepull(c, cycle);
-            dir[line] = DirI;
-            j.pull_sent = 1'b1;
-            sent = 1'b1;
+            automatic int u = alloc_uqid();
+            if (u >= 0) begin
+              j.pull_uqid = u;
+              uqid_pull[u] = c;
+              h2d_rsp_o.opcode <= H2dWritePull;
+              h2d_rsp_o.state  <= MesiI;
+              h2d_rsp_o.cqid   <= cqid_t'(c);
+              h2d_rsp_o.uqid   <= uqid_t'(u);
+              ref_writepull(c, cycle);
+              dir[line] = DirI;
+              j.pull_sent = 1'b1;
+              sent = 1'b1;
+            end
           end else if (is_evict(j.op) && j.data_seen && j.cmp_at <= cycle) begin
             h2d_rsp_o.opcode <= H2dCmp;
             h2d_rsp_o.state  <= MesiI;
