@@ -36,13 +36,20 @@ flatten=()
 netlist=$work/results/asap7/$design/base/1_2_yosys.v
 
 # input key
-# The netlist is reused only when the RTL, the flow settings, this script,
-# the parameters and the Yosys version are all unchanged.
+# The netlist is reused only when the RTL it elaborates, the flow settings,
+# this script, the parameters and the Yosys version are all unchanged. A
+# unit elaborates only its own folder, the shared package, the common cells
+# and the macros, so a change in another unit leaves its netlist in place.
+home=$(dirname "$(grep -l "^module $design\b" "$root"/rtl/*/*.sv)")
+[ -d "$home" ] || { echo "synth_unit: no source of module $design" >&2; exit 1; }
+key_dirs=("$root/rtl")
+[ -n "$SYNTH_BLACKBOXES" ] || key_dirs=("$root/rtl/pkg" "$root/rtl/common" "$root/rtl/macros" "$home")
 key=$(
   {
     echo "$design|$VERILOG_TOP_PARAMS|$SYNTH_BLACKBOXES"
     yosys -V
-    find "$root/rtl" -type f | sort | xargs cat
+    cat "$root/rtl/hwd_dcoh.f"
+    find "${key_dirs[@]}" -type f | sort | xargs cat
     cat "$root/syn/config.mk" "$root/syn/canonicalize.tcl" \
         "$root/syn/constraints.sdc" "$root/syn/synth_unit.sh"
   } | sha256sum | cut -d' ' -f1
