@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elab, test, mutants, model and synth targets
+# Makefile : lint, elab, test, coverage, mutants, model and synth targets
 # =============================================================================
 
 SHELL     := /bin/bash
@@ -16,7 +16,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage mutants model synth clean
 
 all: lint elab test
 
@@ -58,6 +58,13 @@ test:
 	  awk '/passed,/ { p += $$1; f += $$3; n++ } END { if (n != 2) f++; printf "%d passed, %d failed\n", p, f }'; \
 	echo "make test took $$(( $$(date +%s) - start )) s"; \
 	[ $$top -eq 0 ] && [ $$unit -eq 0 ]
+
+# -----------------------------------------------------------------------------
+# Code coverage of the top-level tests, outside CI
+# -----------------------------------------------------------------------------
+
+coverage:
+	bash dv/coverage.sh $(BUILD)/coverage
 
 # -----------------------------------------------------------------------------
 # Mutants of the units in CI

@@ -26,6 +26,10 @@ opt="${HWD_TEST_OPT:--O0}"
 # simulator that stops advancing, and it counts as a failure.
 timeout_s="${HWD_TEST_TIMEOUT:-300}"
 
+# HWD_TEST_COVERAGE holds extra Verilator options that instrument the model.
+# When it is set, every test writes its coverage data to cov/NAME.SEED.dat.
+coverage="${HWD_TEST_COVERAGE:-}"
+
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
 start_s="$(date +%s)"
@@ -43,7 +47,7 @@ fi
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --top-module hwd_tb_top -Mdir "$build/obj" -o Vhwd_tb -j "$build_jobs" \
     -CFLAGS "$opt" --output-split 20000 --output-split-cfuncs 2000 \
-    --x-assign unique --x-initial unique \
+    --x-assign unique --x-initial unique $coverage \
     -f "$HWD_ROOT/rtl/macros.f" -f "$HWD_ROOT/rtl/hwd_dcoh.f" \
     +incdir+"$root/dv/tb" \
     "$root/dv/tb/hwd_tb_pkg.sv" \
@@ -102,6 +106,9 @@ run_one() {
   local result="$build/result.$i"
   local t0 rc reason
   t0="$(date +%s)"
+  if [ -n "$coverage" ]; then
+    args="$args +verilator+coverage+file+$build/cov/$name.$seed.dat"
+  fi
   # shellcheck disable=SC2086
   timeout "$timeout_s" "$build/obj/Vhwd_tb" +TEST="$name" +SEED="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 $args > "$log" 2>&1
@@ -119,6 +126,8 @@ run_one() {
 }
 
 rm -f "$build"/result.*
+rm -rf "$build/cov"
+[ -n "$coverage" ] && mkdir -p "$build/cov"
 for i in "${!names[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
