@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elab, test, mutants, model and synth targets
+# Makefile : lint, elab, test, mutants, model, formal and synth targets
 # =============================================================================
 
 SHELL     := /bin/bash
@@ -16,7 +16,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants model formal synth clean
 
 all: lint elab test
 
@@ -73,6 +73,13 @@ mutants:
 model:
 	command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)
 	bash dv/model/run.sh $(BUILD)/model
+
+# -----------------------------------------------------------------------------
+# Block proofs
+# -----------------------------------------------------------------------------
+
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal
 
 # -----------------------------------------------------------------------------
 # Synthesis and timing
