@@ -50,8 +50,8 @@ module hwd_credit_rx_chk #(
   logic [CountW-1:0] host_now;
   logic [CountW-1:0] used_q;
   logic [CountW-1:0] owed_now;
-  logic        init_done_q;
-  logic        owed_q;
+  logic              init_done_q;
+  logic              owing_q;
 
   assign host_now = host_q + CountW'(credit);
   assign owed_now = CountW'(Depth) - host_now - used_q;
@@ -61,12 +61,12 @@ module hwd_credit_rx_chk #(
       host_q      <= '0;
       used_q      <= '0;
       init_done_q <= 1'b0;
-      owed_q      <= 1'b0;
+      owing_q     <= 1'b0;
     end else begin
       host_q      <= host_now - CountW'(accept);
       used_q      <= used_q + CountW'(accept) - CountW'(free_i);
       init_done_q <= init_done_i;
-      owed_q      <= (owed_now != 0);
+      owing_q     <= (owed_now != 0);
     end
   end
 
@@ -93,7 +93,7 @@ module hwd_credit_rx_chk #(
       assert (!credit || init_done_q);
 
       // an owed credit is returned on the next cycle, so none is lost
-      assert (!(init_done_q && owed_q) || credit);
+      assert (!(init_done_q && owing_q) || credit);
     end
   end
 

@@ -8,8 +8,6 @@ depth4
 
 [options]
 mode prove
-depth3: depth 8
-depth4: depth 8
 
 [engines]
 abc pdr
