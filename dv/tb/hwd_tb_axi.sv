@@ -27,8 +27,9 @@ module hwd_tb_axi
   input  axi_b_t  b_i
 );
 
-  localparam int MaxBeats = 16;
-  localparam int NumIds   = 1 << AxiIdW;
+  localparam int MaxBeats   = 16;
+  localparam int BurstBeats = 1 << AxiLenW;
+  localparam int NumIds     = 1 << AxiIdW;
 
   // ===========================================================================
   // Records
@@ -55,7 +56,7 @@ module hwd_tb_axi
 
   typedef struct {
     burst_t b;
-    beat_t  beats[MaxBeats];
+    beat_t  beats[BurstBeats];
   } wr_req_t;
 
   burst_t  ar_q[$];
@@ -84,6 +85,7 @@ module hwd_tb_axi
   int     b_ready_pct  = 80;
   int     max_out      = 8;
   bit     one_line     = 1'b0;
+  logic [NumIds-1:0] lock_ids = '0;
 
   int     reads_done;
   int     writes_done;
@@ -170,7 +172,7 @@ module hwd_tb_axi
     ax.len   = AxiLenW'(b.len);
     ax.size  = 3'(b.size);
     ax.burst = b.burst;
-    ax.lock  = 1'b0;
+    ax.lock  = lock_ids[b.id];
     ax.cache = b.cache;
     ax.prot  = 3'b000;
     return ax;
