@@ -347,6 +347,7 @@ module hwd_tb_top;
   `include "hwd_tb_tests_bound.svh"
   `include "hwd_tb_tests_ways.svh"
   `include "hwd_tb_tests_resend.svh"
+  `include "hwd_tb_tests_sweep.svh"
 
   // ===========================================================================
   // Test selection
@@ -382,7 +383,7 @@ module hwd_tb_top;
   function automatic bit known_test(string name);
     string key   = {" ", name, " "};
     string names = {TestNames, RaceTestNames, PeriphTestNames, OwnTestNames, BoundTestNames,
-                    WaysTestNames, ResendTestNames};
+                    WaysTestNames, ResendTestNames, SweepTestNames};
     for (int i = 0; i + key.len() <= names.len(); i++)
       if (names.substr(i, i + key.len() - 1) == key) return 1'b1;
     return 1'b0;
