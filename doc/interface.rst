@@ -737,8 +737,10 @@ what the block does when a rule is broken.
 
 1. At most one snoop per line is outstanding until its response and any data
    have been received.
-2. No GO and no data for a device request to a line (RdCurr included) are sent
-   while a snoop to that line is outstanding.
+2. A snoop to a line that is sent before the GO of a device request to that
+   line (before its first half for RdCurr) is answered before that GO and any
+   data of the request are sent. Halves that follow a GO can be sent while a
+   snoop sent after that GO is outstanding.
 3. No WritePull is sent for a line before the response and data of every
    snoop to that line.
 4. A snoop sent after a GO for the same line arrives no earlier than that GO.
