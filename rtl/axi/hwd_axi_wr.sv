@@ -42,20 +42,29 @@ module hwd_axi_wr
   // verilator lint_off PINCONNECTEMPTY
 
   localparam int unsigned AwDepth = 2;
+  localparam int unsigned HeldW   = $clog2(WrBursts + 1);
+  localparam int unsigned AwCntW  = $clog2(AwDepth + 1);
 
   // ===========================================================================
   // AW queue
   // ===========================================================================
 
-  logic    aw_push_ready;
-  logic    head_valid;
-  logic    head_pop;
+  logic              aw_push_ready;
+  logic              aw_take;
+  logic [AwCntW-1:0] aw_count;
+  logic [HeldW-1:0]  held_q;
+  logic              head_valid;
+  logic              head_pop;
   // every write allocates, and lock and prot do not change how it is served
   // verilator lint_off UNUSEDSIGNAL
   axi_ax_t head;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign aw_ready_o = aw_push_ready && init_done_i;
+  // AW is refused at the burst limit even with room in the FIFO. A burst is
+  // held from its AW handshake to its B handshake, and the FIFO sits in front
+  // of the burst table, so the free table entries alone would let two more in.
+  assign aw_ready_o = aw_push_ready && init_done_i && (held_q != HeldW'(WrBursts));
+  assign aw_take    = aw_valid_i && aw_ready_o;
 
   hwd_fifo #(
     .Depth (AwDepth),
@@ -63,13 +72,13 @@ module hwd_axi_wr
   ) u_aw_fifo (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .push_valid_i (aw_valid_i && aw_ready_o),
+    .push_valid_i (aw_take),
     .push_ready_o (aw_push_ready),
     .push_i       (aw_i),
     .pop_valid_o  (head_valid),
     .pop_ready_i  (head_pop),
     .pop_o        (head),
-    .count_o      ()
+    .count_o      (aw_count)
   );
 
   // ===========================================================================
@@ -403,6 +412,18 @@ module hwd_axi_wr
   end
 
   // ===========================================================================
+  // Bursts held
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_q + HeldW'(aw_take) - HeldW'(b_valid_o && b_ready_i);
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -420,6 +441,13 @@ module hwd_axi_wr
     `HWD_ASSERT(a_done_busy, write_done[b] |-> wb_busy[done_i[b].buf_idx] &&
                                               bt_busy[done_burst[b]], clk_i, rst_ni)
   end
+
+  // held bursts are queued AWs, table entries and the B register, less the
+  // open burst that sits in both the queue and the table
+  `HWD_ASSERT(a_bursts_held_limit, held_q <= HeldW'(WrBursts), clk_i, rst_ni)
+  `HWD_ASSERT(a_bursts_held_count,
+              32'(held_q) == 32'($countones(bt_busy)) + 32'(aw_count) + 32'(b_valid_o) -
+                             32'(burst_open_q), clk_i, rst_ni)
 
   `HWD_ASSERT(a_line_beats, beat |-> (line_left != '0), clk_i, rst_ni)
 
