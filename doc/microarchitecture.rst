@@ -231,14 +231,25 @@ chained write replay because the outcome is known only at T2.
 
 * A write replay is not offered while any write tracker of the bank has a
   half taken from H2D Data and not yet counted as written.
-* A write replay is offered no earlier than three cycles after the previous
-  one was granted, so loads are at least four cycles apart.
+* A write replay is not picked while a write replay is offered, nor in the
+  two cycles after one is granted, so it is offered no earlier than four
+  cycles after the previous grant and loads are at least four cycles apart.
 
 A write replay already offered when host halves arrive can still be granted
 and load, so a host half waits at most one cycle for a load, and while host
 halves keep arriving only that replay can load. Loads therefore cause no fill
 stall. The rules only hold back the replay candidates, so they never hold the
 op register and never delay a completion or a snoop.
+
+The second rule looks at the offered op, not at its grant (``op_ready``),
+because the grant arrives late in the cycle, from the snoop presented to the
+bank through the slice's address compare and the bank arbiter. The grant
+therefore enters only the op register's load enable and the start of the
+two-cycle count, never the pick. The pick is loaded only when the op
+register is empty or its op is granted, and an offered write replay is then
+the one just granted, so the rule picks exactly what a rule on the grant
+would pick and costs no replay throughput. The scheduler's outputs are the
+same cycle for cycle with either rule.
 
 The load needs no forward. The completion reads the entry at its T1, at least
 five cycles after the load, because the replay result, the resend request,
@@ -311,6 +322,46 @@ urgent in place, and so is an offered completion, so a write that replayed on
 E or M and asked for its line before the snoop arrived is served like any
 other parked tracker. A line is freed when its completion retires, in any
 order.
+
+The slice has one request towards the ports at a time. A plain request that
+waits at a port busy with other banks' urgent resends would otherwise hold
+back a tracker of the same slice whose snoop has parked, with no bound. While
+any tracker of the slice with a parked snoop waits for its request (state
+``TrkCommit``, no commit line held), the offered request therefore carries
+``urgent`` too. A plain request already offered is raised in place in the
+cycle after such a tracker appears in the slice's table, and ``urgent`` never
+falls before the request is taken. The raised request keeps its payload and
+its commit line. It is not replaced by the parked tracker's request, because
+an internal request must be held until ready, its commit line is already
+reserved, and the port may take it in the very cycle of a replacement. The
+raised request costs other banks nothing beyond the bound below, which
+counts one request per bank whatever its class, and after it is taken the
+slice picks its parked trackers first.
+
+The port grants a resend in every cycle in which one is requested, urgent
+requests ahead of plain ones, round robin over the four banks starting after
+the bank granted last. Each bank has at most one request at a port and its
+``urgent`` never falls while it waits, so an urgent request is granted no
+later than its fourth urgent cycle at the port, after at most three grants to
+other banks. The worst case for a tracker with a parked snoop, when its slice
+offers a plain request to a busy port, is listed below. Cycle c is the first
+cycle in which the slice's table shows the tracker waiting for its request.
+
+=====  ======================================================================
+Cycle  Event
+=====  ======================================================================
+c      tracker waits with its snoop parked, the offered request is plain
+c+1    offered request raised to urgent
+c+4    latest grant of the raised request, the tracker's own request loaded
+c+5    tracker's own request offered as urgent
+c+8    latest grant of the tracker's request
+=====  ======================================================================
+
+A tracker's resend request is therefore taken at most 8 cycles after c, and
+at most 4 cycles after c when the slice offers no other request. The figures
+hold for a tracker that finds a free commit line and has no other tracker of
+its slice with a parked snoop ahead of it in round robin, and each such
+tracker ahead adds at most 4 cycles.
 
 The slice starts at most one resend per cycle and the round trip from the
 request to the retire of the completion is about 10 cycles (request
@@ -515,7 +566,16 @@ cycle in a bank, so 32 snoops parked in one bank on trackers whose last
 halves arrive back to back (one line per cycle, the H2D Data rate) fall
 behind by at most 32 x 0.25 = 8 cycles, and the last is answered about
 14 + 8 = 22 cycles after its last half, plus at most 5 for fill stalls and 1
-for a load that the halves meet.
+for a load that the halves meet. With every snoop parked in one bank no
+other bank has an urgent resend, so a plain request that the slice offers
+ahead of them is raised and taken in the next cycle and adds 1 cycle.
+
+The 12 cycles above take the resend handshake in the cycle after the
+request register. A busy port and a plain request of the slice offered ahead
+delay the handshake by at most 7 cycles more (see the section on write
+resend), so a single waiting snoop is answered about 14 + 7 = 21 cycles
+after its last GO or half, plus at most 5 for fill stalls and 1 for a load,
+which is 27 cycles.
 
 A chained write that replayed on a line in E or M waits on no GO or half, so
 the budget of a snoop parked on it starts at the snoop's acceptance. The snoop
@@ -527,7 +587,10 @@ T2, and the response leaves 2 cycles later. Its completion costs one cycle
 like every other, so 32 snoops accepted back to back and parked on such
 trackers in one bank fall behind by the same 8 cycles. The last is answered
 about 5 + 1 + 10 + 2 + 8 = 26 cycles after its acceptance, plus at most 5 for
-fill stalls. A snoop that meets the line after its predecessor retired but
+fill stalls. The resend of such a tracker can also wait behind a plain
+request of its slice, and a single such snoop is then answered about
+5 + 1 + 10 + 2 + 7 = 25 cycles after its acceptance, plus at most 5 for fill
+stalls. A snoop that meets the line after its predecessor retired but
 before the replay's T2 finds a head without ownership and is answered from the
 stable state, so it never waits on the replay, which is a device request.
 
