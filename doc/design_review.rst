@@ -20,7 +20,9 @@ from the requirements and the changed plan only, before its RTL was written.
 Its findings are rows N1 to N8. The change that loads the line of a chained
 write replaying on an owned line into the host half array, so that no
 completion merges, was reviewed in the same way, and its findings are rows
-N9 to N12.
+N9 to N12. The change that takes the bank grant off the write replay pick and
+raises a slice's plain resend request while a tracker with a parked snoop
+waits was reviewed in the same way, and its findings are rows N13 to N16.
 
 2. Findings
 ===========
@@ -309,6 +311,41 @@ unless named as unit tests, and models are those of ``make model``.
        after it is written. An assertion checks that both halves are written
        or loaded before every read of an entry.
      - assertion in every test
+   * - N13
+     - A read replay or a plain completion offered in the op register gets
+       no grant while snoops arrive every cycle, and a read replay also
+       waits for a read buffer credit. An urgent completion of another
+       tracker of the slice is picked only when the register frees, so the
+       snoop parked on it waits for as long as the snoops keep coming.
+     - Misses snoop bound
+     - An urgent completion replaces an offered op that is neither urgent
+       nor granted. The displaced op goes back to its tracker. An urgent
+       completion then waits at most one cycle for the op register.
+     - ``race_snoop_write_load``, assertion in every test
+   * - N14
+     - The ``urgent`` bit of a resend request or an offered op rises while
+       it waits, which a check that the whole payload is held until ready
+       would report.
+     - Plan ambiguity
+     - ``urgent`` is stated to be outside the held payload. It may rise
+       while a request waits and never falls before the grant, and it has
+       a check of its own.
+     - assertion in every test
+   * - N15
+     - The resend bound counted from the first cycle a tracker waits for
+       its request fails for a tracker whose snoop parks much later.
+     - Plan ambiguity
+     - The bound is counted from the later of the cycle the tracker starts
+       to wait and the cycle after its snoop parks.
+     - ``race_snoop_write_load``
+   * - N16
+     - The spacing of write replays was stated as three cycles after the
+       previous grant, which allows loads three cycles apart against the
+       four the host half array needs. The rule on the offered op was also
+       compared with a grant rule that was not stated.
+     - Plan ambiguity
+     - The plan states four cycles and the grant rule it matches.
+     - ``a_sched_write_replay_spaced``
 
 3. Protocol models
 ==================

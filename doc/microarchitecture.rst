@@ -245,11 +245,15 @@ The second rule looks at the offered op, not at its grant (``op_ready``),
 because the grant arrives late in the cycle, from the snoop presented to the
 bank through the slice's address compare and the bank arbiter. The grant
 therefore enters only the op register's load enable and the start of the
-two-cycle count, never the pick. The pick is loaded only when the op
-register is empty or its op is granted, and an offered write replay is then
-the one just granted, so the rule picks exactly what a rule on the grant
-would pick and costs no replay throughput. The scheduler's outputs are the
-same cycle for cycle with either rule.
+two-cycle count, never the pick. A rule on the grant would hold write
+replays in the cycle of a grant and the two cycles after it. A write replay
+is loaded into the op register only when the register is empty or its op is
+granted (an urgent completion that replaces an offered op is never a
+replay), and an offered write replay is then the one just granted, so both
+rules pick the same replays in the same cycles and the rule on the offered
+op costs no replay throughput. A rule that held only the two cycles after
+a grant would let a replay be offered three cycles after the previous grant
+and load three cycles after the previous load.
 
 The load needs no forward. The completion reads the entry at its T1, at least
 five cycles after the load, because the replay result, the resend request,
@@ -330,8 +334,11 @@ any tracker of the slice with a parked snoop waits for its request (state
 ``TrkCommit``, no commit line held), the offered request therefore carries
 ``urgent`` too. A plain request already offered is raised in place in the
 cycle after such a tracker appears in the slice's table, and ``urgent`` never
-falls before the request is taken. The raised request keeps its payload and
-its commit line. It is not replaced by the parked tracker's request, because
+falls before the request is taken. The ``urgent`` bit of a resend request
+and of a tracker op is therefore not part of the payload that is held until
+ready. It may rise while the request waits and never falls before the
+grant, and the held-payload checks leave it out and check it on its own.
+The raised request keeps the rest of its payload and its commit line. It is not replaced by the parked tracker's request, because
 an internal request must be held until ready, its commit line is already
 reserved, and the port may take it in the very cycle of a replacement. The
 raised request costs other banks nothing beyond the bound below, which
@@ -345,7 +352,9 @@ the bank granted last. Each bank has at most one request at a port and its
 later than its fourth urgent cycle at the port, after at most three grants to
 other banks. The worst case for a tracker with a parked snoop, when its slice
 offers a plain request to a busy port, is listed below. Cycle c is the first
-cycle in which the slice's table shows the tracker waiting for its request.
+cycle in which the slice's table shows the tracker waiting for its request
+with its snoop parked, which is the later of the cycle it starts to wait
+and the cycle after its snoop parks.
 
 =====  ======================================================================
 Cycle  Event
@@ -396,6 +405,24 @@ snoop and pulses retire. Snoops query the head's status (``live``,
 owned head, and the park (``trk_park_t``) records the snoop's slot and
 opcode in the head tracker. A tracker holds at most one parked snoop, because
 the engine presents one snoop per line at a time.
+
+An offered op that is not urgent can wait in the op register for a long
+time, because snoops take every grant ahead of replays and, while the
+bank's snoop queue holds more than 8 snoops, ahead of completions, and a
+read replay also waits for a read buffer credit of its port. An urgent
+completion of another tracker must not wait behind it. When an urgent
+completion is pending in the slice and the offered op is neither urgent
+nor granted, the slice loads the urgent completion into the op register in
+place of the offered op. The displaced op goes back to its tracker, whose
+state the op register never changes, and is offered again later like any
+other candidate. This is the one exception to the rule that an internal
+request is held until ready. Its payload changes only to an urgent
+completion, and the arbiter and the pipeline take an op only in the cycle
+of its grant, so neither can see the change. An urgent completion therefore
+waits at most one cycle for the op register, and then only for a bubble at
+A, because it has the highest priority at the arbiter and needs no credit.
+An offered completion whose own tracker gets a parked snoop is raised to
+urgent in place instead, so it is not displaced.
 
 Flush range flag
 ----------------
@@ -574,8 +601,9 @@ The 12 cycles above take the resend handshake in the cycle after the
 request register. A busy port and a plain request of the slice offered ahead
 delay the handshake by at most 7 cycles more (see the section on write
 resend), so a single waiting snoop is answered about 14 + 7 = 21 cycles
-after its last GO or half, plus at most 5 for fill stalls and 1 for a load,
-which is 27 cycles.
+after its last GO or half, plus at most 5 for fill stalls, 1 for a load and
+1 for an offered op that its urgent completion displaces, which is 28
+cycles.
 
 A chained write that replayed on a line in E or M waits on no GO or half, so
 the budget of a snoop parked on it starts at the snoop's acceptance. The snoop
@@ -589,8 +617,8 @@ trackers in one bank fall behind by the same 8 cycles. The last is answered
 about 5 + 1 + 10 + 2 + 8 = 26 cycles after its acceptance, plus at most 5 for
 fill stalls. The resend of such a tracker can also wait behind a plain
 request of its slice, and a single such snoop is then answered about
-5 + 1 + 10 + 2 + 7 = 25 cycles after its acceptance, plus at most 5 for fill
-stalls. A snoop that meets the line after its predecessor retired but
+5 + 1 + 10 + 2 + 7 + 1 = 26 cycles after its acceptance (the last cycle for
+a displaced op), plus at most 5 for fill stalls. A snoop that meets the line after its predecessor retired but
 before the replay's T2 finds a head without ownership and is answered from the
 stable state, so it never waits on the replay, which is a device request.
 
