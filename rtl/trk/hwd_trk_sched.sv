@@ -117,17 +117,25 @@ module hwd_trk_sched
 
   // A write replay that finds its line in E or M loads the line into the
   // host half array ahead of the H2D Data lanes. Such replays are held back
-  // while host halves wait to be written, and for three cycles after one is
-  // granted, so a host half never waits more than one cycle for a load.
+  // while host halves wait to be written, while one is offered and for two
+  // cycles after one is granted, so a host half never waits more than one
+  // cycle for a load.
+  // The hold looks at the offered replay rather than its grant, so that
+  // op_ready_i, which arrives late from the bank arbiter, never reaches the
+  // pick. The pick is used only when the register is empty or granted, and
+  // an offered write replay is then the granted one, so the picks are the
+  // same.
   logic       write_replay_fire;
+  logic       write_replay_offered;
   logic [1:0] load_gap_q;
 
   for (genvar i = 0; i < TrkPerBank; i++) begin : g_host_wait
     assign host_wait[i] = rec_i[i].write && ((ctl_i[i].seen & ~ctl_i[i].wr) != 2'b00);
   end
 
-  assign write_replay_fire = op_valid_q && op_ready_i && (op_q.kind == TrkOpReplay) && op_q.write;
-  assign load_hold         = (|host_wait) || (load_gap_q != '0) || write_replay_fire;
+  assign write_replay_offered = op_valid_q && (op_q.kind == TrkOpReplay) && op_q.write;
+  assign write_replay_fire    = write_replay_offered && op_ready_i;
+  assign load_hold            = (|host_wait) || (load_gap_q != '0) || write_replay_offered;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
