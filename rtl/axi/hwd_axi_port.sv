@@ -300,8 +300,10 @@ module hwd_axi_port
   `HWD_ASSERT(a_no_aw_before_init, !init_q |-> !aw_ready_o && !w_ready_o, clk_i, rst_ni)
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_check
-    `HWD_ASSERT_STABLE(a_resend_held, resend_valid_i[b], resend_ready_o[b], resend_i[b], clk_i,
-                       rst_ni)
+    // urgent may rise while a resend waits, but never falls before ready
+    `HWD_ASSERT(a_resend_held, resend_valid_i[b] && !resend_ready_o[b] |=> resend_valid_i[b] &&
+                $stable({resend_i[b].buf_idx, resend_i[b].commit_idx}) &&
+                (resend_i[b].urgent || !$past(resend_i[b].urgent)), clk_i, rst_ni)
     `HWD_ASSERT(a_urgent_first,
                 resend_ready_o[b] && !resend_i[b].urgent |-> (resend_urgent == '0), clk_i, rst_ni)
   end

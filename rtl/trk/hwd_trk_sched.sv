@@ -336,6 +336,7 @@ module hwd_trk_sched
   logic                          rs_pick_urgent;
   logic                          rs_fire;
   logic                          rs_load;
+  logic                          rs_raise;
 
   always_comb begin
     for (int c = 0; c < CommitDepth; c++) begin
@@ -379,7 +380,13 @@ module hwd_trk_sched
   assign rs_fire = |(rs_valid_q & resend_ready_i);
   assign rs_load = (!(|rs_valid_q) || rs_fire) && line_valid && rs_pick_valid;
 
-  // request to the port, raised to urgent in place when a snoop parks
+  // A waiting request is raised when a snoop parks on its own tracker, and
+  // also while a tracker of the slice with a parked snoop waits behind it,
+  // because a plain request can wait at a port for as long as other banks
+  // keep it busy with urgent ones.
+  assign rs_raise = (|rs_valid_q) && (ctl_i[rs_trk_q].parked || rs_pick_urgent);
+
+  // request to the port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rs_valid_q <= '0;
@@ -395,7 +402,7 @@ module hwd_trk_sched
       rs_ptr_q        <= rs_pick_idx + 1'b1;
     end else if (rs_fire) begin
       rs_valid_q <= '0;
-    end else if (ctl_i[rs_trk_q].parked) begin
+    end else if (rs_raise) begin
       rs_q.urgent <= 1'b1;
     end
   end
@@ -446,6 +453,8 @@ module hwd_trk_sched
                      {resend_valid_o, resend_o.buf_idx, resend_o.commit_idx}, clk_i, rst_ni)
   `HWD_ASSERT(a_sched_resend_urgent_rise, |resend_valid_o && !(|(resend_valid_o & resend_ready_i))
               |=> !($past(resend_o.urgent) && !resend_o.urgent), clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_resend_raise, |resend_valid_o && !(|(resend_valid_o & resend_ready_i)) &&
+              (|rs_parked) |=> resend_o.urgent, clk_i, rst_ni)
   `HWD_ASSERT(a_sched_resend_owner_held, |resend_valid_o |->
               (cb_trk_q[resend_o.commit_idx] == rs_trk_q), clk_i, rst_ni)
   `HWD_ASSERT_ONEHOT0(a_sched_resend_one, resend_valid_o, clk_i, rst_ni)
@@ -517,6 +526,8 @@ module hwd_trk_sched
   `HWD_COVER(c_sched_write_replay_held, (|host_wait) && (|write_replay_wait), clk_i, rst_ni)
   `HWD_COVER(c_sched_commit_full, &cb_busy_q, clk_i, rst_ni)
   `HWD_COVER(c_sched_plain_full, !plain_room && |rs_parked, clk_i, rst_ni)
+  `HWD_COVER(c_sched_resend_raised_behind, |resend_valid_o && resend_o.urgent &&
+             !ctl_i[rs_trk_q].parked, clk_i, rst_ni)
   `HWD_COVER(c_sched_issue_back_to_back, issue_fire_o && $past(issue_fire_o), clk_i, rst_ni)
 
 endmodule

@@ -15,6 +15,7 @@ module hwd_trk_slice_tb;
   localparam int unsigned T2Distance = 2;
   localparam int unsigned UnparkedLines = 8;
   localparam int unsigned PickSettle = 4;
+  localparam int unsigned PortUrgentTurn = NumBanks;
 
   typedef enum int {
     PlanIssue,
@@ -195,6 +196,9 @@ module hwd_trk_slice_tb;
   bit          resend_hold;
   bit          fill_done_hold;
   bit          commit_hold;
+  bit          port_busy;
+  bit          trace_resend;
+  int          port_urgent_cycles;
   bit          verbose;
 
   h2d_rsp_t    rsp_queue        [           $];
@@ -275,6 +279,19 @@ module hwd_trk_slice_tb;
   logic        [NumPorts-1:0] resend_valid_q;
   resend_req_t                resend_q;
   logic        [NumPorts-1:0] resend_ready_q;
+
+  // resend offers and the parked trackers waiting behind them
+  bit                         resend_cause;
+  bit                         waiter_prev;
+
+  typedef struct {
+    longint      cycle;
+    int          port;
+    resend_req_t r;
+    bit          taken;
+  } resend_trace_t;
+
+  resend_trace_t              resend_trace       [         $];
 
   function automatic void fail(string msg);
     errors++;
@@ -482,6 +499,22 @@ module hwd_trk_slice_tb;
       for (int p = 0; p < NumPorts; p++) rb_ready[p][l] = chance(rb_ready_pct);
     end
     for (int p = 0; p < NumPorts; p++) resend_ready[p] = !resend_hold && chance(resend_ready_pct);
+
+    // A port kept busy by other banks' urgent resends takes none of this
+    // bank's plain requests, and an urgent one only in its last round robin
+    // turn.
+    if (port_busy) begin
+      resend_ready = '0;
+      if (|resend_valid && resend.urgent) begin
+        port_urgent_cycles++;
+        if (port_urgent_cycles == PortUrgentTurn) begin
+          resend_ready       = resend_valid;
+          port_urgent_cycles = 0;
+        end
+      end else begin
+        port_urgent_cycles = 0;
+      end
+    end
   endtask
 
   // T2 actions of the pipeline for an op granted two cycles earlier
@@ -570,6 +603,8 @@ module hwd_trk_slice_tb;
       op_valid_q     = 1'b0;
       req_valid_q    = 1'b0;
       resend_valid_q = '0;
+      resend_cause   = 1'b0;
+      waiter_prev    = 1'b0;
       flush_q        = 1'b0;
       idle_age       = FlushHold;
       if (op_valid || req_valid || |resend_valid || |fill_valid || |rb_valid)
@@ -670,8 +705,26 @@ module hwd_trk_slice_tb;
     fire_op   = op_valid && op_ready;
     fire_op_v = op;
 
+    // A request may be urgent when a tracker with a parked snoop waited
+    // behind it in an earlier cycle of its offer or in the cycle it was
+    // loaded.
+    if (|resend_valid && !(|(resend_valid_q & ~resend_ready_q))) resend_cause = waiter_prev;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (resend_valid[p]) begin
+        resend_trace_t e;
+        check_resend_offer(p, resend);
+        if (!trace_resend) continue;
+        e.cycle = cycle;
+        e.port  = p;
+        e.r     = resend;
+        e.taken = resend_ready[p];
+        resend_trace.push_back(e);
+      end
+    end
+    waiter_prev = parked_waiter();
+    if (|resend_valid) resend_cause |= waiter_prev;
+
     if (op_valid) check_op_offer(op);
-    for (int p = 0; p < NumPorts; p++) if (resend_valid[p]) check_resend_offer(p, resend);
     check_inrange();
     check_probe();
 
@@ -757,8 +810,9 @@ module hwd_trk_slice_tb;
     if (owner >= 0 && owner != hit && !(retire_valid && retire_idx == trk_idx_t'(owner)))
       fail($sformatf("resend for tracker %0d names commit line %0d held by tracker %0d", hit,
                      r.commit_idx, owner));
-    if (r.urgent && !model[hit].parked)
-      fail($sformatf("urgent resend for tracker %0d without a parked snoop", hit));
+    if (r.urgent && !model[hit].parked && !resend_cause)
+      fail($sformatf("urgent resend for tracker %0d with no parked snoop on it or waiting behind it",
+                     hit));
     if (!model[hit].resend_seen) begin
       if (outstanding_resends() >= CommitDepth && owner < 0)
         fail($sformatf("resend for tracker %0d while %0d resends hold the commit buffer", hit,
@@ -770,6 +824,13 @@ module hwd_trk_slice_tb;
         fail($sformatf("resend for tracker %0d with a parked snoop not urgent", hit));
       model[hit].resend_seen = 1'b1;
     end
+  endfunction
+
+  // a tracker with a parked snoop due for its resend and not yet offered one
+  function automatic bit parked_waiter();
+    for (int i = 0; i < TrkPerBank; i++)
+      if (model[i].live && model[i].parked && resend_due(i) && !model[i].resend_seen) return 1'b1;
+    return 1'b0;
   endfunction
 
   // lines held by trackers without a parked snoop, leaving out a holder that
@@ -1803,6 +1864,107 @@ module hwd_trk_slice_tb;
     fill_done_max = 6;
   endtask
 
+  // A plain resend held at a busy port is raised in the cycle after a parked
+  // tracker of the slice starts to wait behind it, and that tracker's own
+  // request is offered urgent by c+5 and taken by c+8.
+  task automatic test_resend_raise();
+    int            x;
+    int            y;
+    int            n;
+    longint        c;
+    longint        x_taken;
+    longint        y_offer;
+    longint        y_taken;
+    resend_trace_t at_c;
+    resend_trace_t at_c1;
+    bit            seen_c;
+    bit            seen_c1;
+
+    fill_done_max = 2;
+    port_busy     = 1'b1;
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, pick_addr(130), 0, 90, x);
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, pick_addr(131), 1, 91, y);
+    wait_issued(x);
+    wait_issued(y);
+
+    // X offered plain and held, then Y due behind it
+    send_go(x, MesiE);
+    send_half(x, 0);
+    send_half(x, 1);
+    n = 0;
+    while (!model[x].resend_seen && n++ < 100) tick();
+    if (!model[x].resend_seen) fail("no resend offered for the first writer");
+    send_go(y, MesiM);
+    send_half(y, 1);
+    send_half(y, 0);
+    n = 0;
+    while (!resend_due(y) && n++ < 100) tick();
+    tick(20);
+    if (model[y].resend_seen || model[x].resend_taken)
+      fail("second writer offered, or the plain request taken, at a busy port");
+    if (resend.urgent) fail("plain request urgent before any snoop parked");
+
+    // the snoop parks on Y, which has long waited for its request
+    resend_trace.delete();
+    trace_resend = 1'b1;
+    park_snoop(y, 21, SnpInv);
+    while (!model[y].parked) tick();
+    c = model[y].park_cycle;
+    n = 0;
+    while (!model[y].resend_taken && n++ < 40) tick();
+    tick();
+    trace_resend = 1'b0;
+
+    seen_c   = 0;
+    seen_c1  = 0;
+    x_taken  = -1;
+    y_offer  = -1;
+    y_taken  = -1;
+    foreach (resend_trace[k]) begin
+      resend_trace_t e = resend_trace[k];
+      bit is_x = (e.port == model[x].a.port) && (e.r.buf_idx == model[x].a.buf_idx);
+      if (e.cycle == c) begin
+        at_c   = e;
+        seen_c = is_x;
+      end
+      if (e.cycle == c + 1) begin
+        at_c1   = e;
+        seen_c1 = is_x;
+      end
+      if (is_x && e.taken && x_taken < 0) x_taken = e.cycle;
+      if (!is_x && y_offer < 0) begin
+        y_offer = e.cycle;
+        if (!e.r.urgent) fail($sformatf("parked writer's request offered plain at c+%0d",
+                                        e.cycle - c));
+      end
+      if (!is_x && e.taken && y_taken < 0) y_taken = e.cycle;
+    end
+    if (!seen_c || at_c.r.urgent)
+      fail($sformatf("at c the plain request was not offered as plain (offered %0d urgent %0d)",
+                     seen_c, at_c.r.urgent));
+    if (!seen_c1 || !at_c1.r.urgent)
+      fail($sformatf("at c+1 the held request was not raised (offered %0d urgent %0d)", seen_c1,
+                     at_c1.r.urgent));
+    if (x_taken != c + PortUrgentTurn)
+      fail($sformatf("raised request taken at c+%0d, expected c+%0d", x_taken - c,
+                     PortUrgentTurn));
+    if (y_offer != c + PortUrgentTurn + 1)
+      fail($sformatf("parked writer's request offered at c+%0d, expected c+%0d", y_offer - c,
+                     PortUrgentTurn + 1));
+    if (y_taken < 0 || y_taken > c + 8)
+      fail($sformatf("parked writer's request taken at c+%0d, bound c+8", y_taken - c));
+    $display("resend_raise: c=%0d, raised at c+1, X taken c+%0d, Y offered c+%0d taken c+%0d", c,
+             x_taken - c, y_offer - c, y_taken - c);
+
+    port_busy = 1'b0;
+    op_log.delete();
+    wait_quiet();
+    foreach (op_log[k])
+      if (op_log[k].idx == trk_idx_t'(y) && !op_log[k].urgent)
+        fail("parked writer completed without urgent");
+    fill_done_max = 6;
+  endtask
+
   // flush range flag against its contract, each case a flush of its own
   task automatic start_flush(bit all, line_addr_t base, line_addr_t limit);
     flush.active = 1'b1;
@@ -2543,6 +2705,11 @@ module hwd_trk_slice_tb;
     fill_done_max      = 6;
     commit_delay_max   = 3;
     commit_hold        = 0;
+    port_busy          = 0;
+    port_urgent_cycles = 0;
+    trace_resend       = 0;
+    resend_cause       = 0;
+    waiter_prev        = 0;
     parked_answers     = 0;
     flush_q            = 0;
     flush_age          = 0;
@@ -2590,6 +2757,7 @@ module hwd_trk_slice_tb;
       "park":         test_park();
       "resend":       test_resend();
       "resend16":     test_resend16();
+      "resend_raise": test_resend_raise();
       "own_read":     test_own_read();
       "park_status":  test_park_status();
       "write_go_i":   test_write_go_i();
