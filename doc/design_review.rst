@@ -22,7 +22,7 @@ write replaying on an owned line into the host half array, so that no
 completion merges, was reviewed in the same way, and its findings are rows
 N9 to N12. The change that takes the bank grant off the write replay pick and
 raises a slice's plain resend request while a tracker with a parked snoop
-waits was reviewed in the same way, and its findings are rows N13 to N16.
+waits was reviewed in the same way, and its findings are rows N13 to N18.
 
 2. Findings
 ===========
@@ -321,7 +321,8 @@ unless named as unit tests, and models are those of ``make model``.
      - An urgent completion replaces an offered op that is neither urgent
        nor granted. The displaced op goes back to its tracker. An urgent
        completion then waits at most one cycle for the op register.
-     - ``race_snoop_write_load``, assertion in every test
+     - ``race_snoop_write_load``, unit test ``op_displace``, assertion in
+       every test
    * - N14
      - The ``urgent`` bit of a resend request or an offered op rises while
        it waits, which a check that the whole payload is held until ready
@@ -337,7 +338,7 @@ unless named as unit tests, and models are those of ``make model``.
      - Plan ambiguity
      - The bound is counted from the later of the cycle the tracker starts
        to wait and the cycle after its snoop parks.
-     - ``race_snoop_write_load``
+     - ``race_snoop_write_load``, unit test ``resend_raise``
    * - N16
      - The spacing of write replays was stated as three cycles after the
        previous grant, which allows loads three cycles apart against the
@@ -346,6 +347,30 @@ unless named as unit tests, and models are those of ``make model``.
      - Plan ambiguity
      - The plan states four cycles and the grant rule it matches.
      - ``a_sched_write_replay_spaced``
+   * - N17
+     - The plan did not say which tracker a displacing completion belongs
+       to, nor in which cycle an offered completion whose own snoop parks
+       is raised. A completion can also be displaced in the cycle its own
+       snoop parks, before its raise.
+     - Plan ambiguity
+     - The displacing completion is always of another tracker, because the
+       pick skips the tracker held in the op register. The raise comes in
+       the cycle after the park and goes ahead of a displacement. A
+       completion displaced in its own park cycle is picked again as urgent
+       after the grant of the completion that displaced it.
+     - unit test ``op_displace``, assertion in every test
+   * - N18
+     - The single-snoop budgets counted one cycle for a displaced op,
+       although the urgent completion is loaded at the same edge as into an
+       empty op register. A sentence compared the replay spacing with a
+       rule stated on grants that does not hold for a rule stated on picks,
+       and the credit a read replay waits for was named differently from
+       the section on arbitration.
+     - Plan wording
+     - The budgets are 27 and 25 cycles again and a displacement costs no
+       cycle. The comparison is removed and the credit is called the
+       landing credit.
+     - none needed
 
 3. Protocol models
 ==================

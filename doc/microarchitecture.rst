@@ -251,9 +251,7 @@ is loaded into the op register only when the register is empty or its op is
 granted (an urgent completion that replaces an offered op is never a
 replay), and an offered write replay is then the one just granted, so both
 rules pick the same replays in the same cycles and the rule on the offered
-op costs no replay throughput. A rule that held only the two cycles after
-a grant would let a replay be offered three cycles after the previous grant
-and load three cycles after the previous load.
+op costs no replay throughput.
 
 The load needs no forward. The completion reads the entry at its T1, at least
 five cycles after the load, because the replay result, the resend request,
@@ -338,12 +336,13 @@ falls before the request is taken. The ``urgent`` bit of a resend request
 and of a tracker op is therefore not part of the payload that is held until
 ready. It may rise while the request waits and never falls before the
 grant, and the held-payload checks leave it out and check it on its own.
-The raised request keeps the rest of its payload and its commit line. It is not replaced by the parked tracker's request, because
-an internal request must be held until ready, its commit line is already
-reserved, and the port may take it in the very cycle of a replacement. The
-raised request costs other banks nothing beyond the bound below, which
-counts one request per bank whatever its class, and after it is taken the
-slice picks its parked trackers first.
+The raised request keeps the rest of its payload and its commit line. It is
+not replaced by the parked tracker's request, because an internal request
+must be held until ready, its commit line is already reserved, and the port
+may take it in the very cycle of a replacement. The raised request costs
+other banks nothing beyond the bound below, which counts one request per
+bank whatever its class, and after it is taken the slice picks its parked
+trackers first.
 
 The port grants a resend in every cycle in which one is requested, urgent
 requests ahead of plain ones, round robin over the four banks starting after
@@ -409,7 +408,7 @@ the engine presents one snoop per line at a time.
 An offered op that is not urgent can wait in the op register for a long
 time, because snoops take every grant ahead of replays and, while the
 bank's snoop queue holds more than 8 snoops, ahead of completions, and a
-read replay also waits for a read buffer credit of its port. An urgent
+read replay also waits for a landing credit of its port. An urgent
 completion of another tracker must not wait behind it. When an urgent
 completion is pending in the slice and the offered op is neither urgent
 nor granted, the slice loads the urgent completion into the op register in
@@ -421,8 +420,16 @@ completion, and the arbiter and the pipeline take an op only in the cycle
 of its grant, so neither can see the change. An urgent completion therefore
 waits at most one cycle for the op register, and then only for a bubble at
 A, because it has the highest priority at the arbiter and needs no credit.
-An offered completion whose own tracker gets a parked snoop is raised to
-urgent in place instead, so it is not displaced.
+It is loaded at the same edge as into an empty register, so a displacement
+costs no cycle.
+
+The displacing completion always belongs to another tracker, because the
+pick skips the tracker held in the op register. An offered completion whose
+own tracker gets a parked snoop is raised to urgent in place in the cycle
+after the snoop parks, and the raise goes ahead of a displacement. A
+completion displaced in the cycle its own snoop parks, one cycle before the
+raise would come, goes back to its tracker and is picked again as urgent
+after the grant of the completion that displaced it.
 
 Flush range flag
 ----------------
@@ -601,9 +608,8 @@ The 12 cycles above take the resend handshake in the cycle after the
 request register. A busy port and a plain request of the slice offered ahead
 delay the handshake by at most 7 cycles more (see the section on write
 resend), so a single waiting snoop is answered about 14 + 7 = 21 cycles
-after its last GO or half, plus at most 5 for fill stalls, 1 for a load and
-1 for an offered op that its urgent completion displaces, which is 28
-cycles.
+after its last GO or half, plus at most 5 for fill stalls and 1 for a load,
+which is 27 cycles.
 
 A chained write that replayed on a line in E or M waits on no GO or half, so
 the budget of a snoop parked on it starts at the snoop's acceptance. The snoop
@@ -617,9 +623,9 @@ trackers in one bank fall behind by the same 8 cycles. The last is answered
 about 5 + 1 + 10 + 2 + 8 = 26 cycles after its acceptance, plus at most 5 for
 fill stalls. The resend of such a tracker can also wait behind a plain
 request of its slice, and a single such snoop is then answered about
-5 + 1 + 10 + 2 + 7 + 1 = 26 cycles after its acceptance (the last cycle for
-a displaced op), plus at most 5 for fill stalls. A snoop that meets the line after its predecessor retired but
-before the replay's T2 finds a head without ownership and is answered from the
+5 + 1 + 10 + 2 + 7 = 25 cycles after its acceptance, plus at most 5 for fill
+stalls. A snoop that meets the line after its predecessor retired but before
+the replay's T2 finds a head without ownership and is answered from the
 stable state, so it never waits on the replay, which is a device request.
 
 Forwarded data leaves D2 two cycles after T2 and is sent within 3 cycles of
