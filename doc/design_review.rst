@@ -354,8 +354,9 @@ unless named as unit tests, and models are those of ``make model``.
        snoop parks, before its raise.
      - Plan ambiguity
      - The displacing completion is always of another tracker, because the
-       pick skips the tracker held in the op register. The raise comes in
-       the cycle after the park and goes ahead of a displacement. A
+       pick skips the tracker held in the op register. The raised op is
+       offered from the cycle after the park shows in the slice's table,
+       and the raise goes ahead of a displacement. A
        completion displaced in its own park cycle is picked again as urgent
        after the grant of the completion that displaced it.
      - unit test ``op_displace``, assertion in every test

@@ -425,11 +425,12 @@ costs no cycle.
 
 The displacing completion always belongs to another tracker, because the
 pick skips the tracker held in the op register. An offered completion whose
-own tracker gets a parked snoop is raised to urgent in place in the cycle
-after the snoop parks, and the raise goes ahead of a displacement. A
-completion displaced in the cycle its own snoop parks, one cycle before the
-raise would come, goes back to its tracker and is picked again as urgent
-after the grant of the completion that displaced it.
+own tracker gets a parked snoop is raised to urgent in place instead. The
+park shows in the slice's table in the cycle after the snoop parks, and the
+raised op is offered from the cycle after that. The raise goes ahead of a
+displacement. A completion displaced in the cycle its own snoop parks,
+before the park shows in the table, goes back to its tracker and is picked
+again as urgent after the grant of the completion that displaced it.
 
 Flush range flag
 ----------------
