@@ -756,9 +756,10 @@ module hwd_dcoh
     for (genvar p = 0; p < NumPorts; p++) begin : g_port
       `HWD_ASSERT_STABLE(a_port_req_held, breq_valid[b][p], breq_ready[b][p], breq[b][p], clk_i,
                          rst_n)
-      // urgent may rise while a resend waits, when a snoop parks on its tracker
-      `HWD_ASSERT_STABLE(a_resend_held, bresend_valid[b][p], bresend_ready[b][p],
-                         {bresend[b].buf_idx, bresend[b].commit_idx}, clk_i, rst_n)
+      // urgent may rise while a resend waits, but never falls before ready
+      `HWD_ASSERT(a_resend_held, bresend_valid[b][p] && !bresend_ready[b][p] |=>
+                  bresend_valid[b][p] && $stable({bresend[b].buf_idx, bresend[b].commit_idx}) &&
+                  (bresend[b].urgent || !$past(bresend[b].urgent)), clk_i, rst_n)
     end
 
     for (genvar l = 0; l < NumDataLanes; l++) begin : g_lane
@@ -772,11 +773,15 @@ module hwd_dcoh
 
     `HWD_ASSERT_STABLE(a_snoop_op_held, snp_valid[b], snp_ready[b], snp_op[b], clk_i, rst_n)
     `HWD_ASSERT(a_snoop_park_taken, snp_park[b] |-> snp_valid[b] && snp_ready[b], clk_i, rst_n)
-    // urgent may rise while an op waits, when a snoop parks on its tracker
-    `HWD_ASSERT_STABLE(a_trk_op_held, trk_op_valid[b], trk_op_ready[b],
-                       {trk_op[b].kind, trk_op[b].idx, trk_op[b].opcode, trk_op[b].addr,
-                        trk_op[b].has_way, trk_op[b].way, trk_op[b].write, trk_op[b].port,
-                        trk_op[b].buf_idx}, clk_i, rst_n)
+    // A held op changes only to an urgent completion of another tracker, and
+    // its urgent bit never falls before ready.
+    `HWD_ASSERT(a_trk_op_held, trk_op_valid[b] && !trk_op_ready[b] |=> trk_op_valid[b] &&
+                ($stable({trk_op[b].kind, trk_op[b].idx, trk_op[b].opcode, trk_op[b].addr,
+                          trk_op[b].has_way, trk_op[b].way, trk_op[b].write, trk_op[b].port,
+                          trk_op[b].buf_idx}) ||
+                 ((trk_op[b].kind == TrkOpComplete) && trk_op[b].urgent &&
+                  !$past(trk_op[b].urgent) && (trk_op[b].idx != $past(trk_op[b].idx)))) &&
+                (trk_op[b].urgent || !$past(trk_op[b].urgent)), clk_i, rst_n)
     `HWD_ASSERT_STABLE(a_trk_req_held, trk_req_valid[b], trk_req_ready[b], trk_req[b], clk_i,
                        rst_n)
     `HWD_ASSERT_STABLE(a_trk_rsp_held, trk_rsp_valid[b], trk_rsp_ready[b], trk_rsp, clk_i, rst_n)

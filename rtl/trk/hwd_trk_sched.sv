@@ -122,9 +122,9 @@ module hwd_trk_sched
   // cycle for a load.
   // The hold looks at the offered replay rather than its grant, so that
   // op_ready_i, which arrives late from the bank arbiter, never reaches the
-  // pick. The pick is used only when the register is empty or granted, and
+  // pick. A replay is loaded only when the register is empty or granted, and
   // an offered write replay is then the granted one, so the picks are the
-  // same.
+  // same. A displacement loads only an urgent completion.
   logic       write_replay_fire;
   logic       write_replay_offered;
   logic [1:0] load_gap_q;
@@ -247,6 +247,8 @@ module hwd_trk_sched
   trk_idx_t              op_pick_idx;
   trk_idx_t              op_ptr_q;
   logic                  op_load;
+  logic                  op_raise;
+  logic                  op_displace;
   logic                  op_pick_urgent;
   logic                  op_pick_replay;
   commit_idx_t           op_pick_commit;
@@ -275,7 +277,14 @@ module hwd_trk_sched
 
   assign op_pick_commit = trk_line_q[op_pick_idx];
 
-  assign op_load = !op_valid_q || op_ready_i;
+  // A snoop that parks on the tracker of an offered completion raises it in
+  // place. Otherwise an urgent completion of another tracker takes the place
+  // of an offered op that is neither urgent nor granted, and the displaced op
+  // is picked again later from its tracker, whose state the register never
+  // changes. The pick skips the held tracker, so the two never coincide.
+  assign op_raise    = op_valid_q && (op_q.kind == TrkOpComplete) && ctl_i[op_q.idx].parked;
+  assign op_displace = op_valid_q && !op_q.urgent && !op_raise && op_pick_urgent;
+  assign op_load     = !op_valid_q || op_ready_i || op_displace;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -302,9 +311,7 @@ module hwd_trk_sched
         op_q.commit_idx   <= op_pick_commit;
         op_ptr_q          <= op_pick_idx + 1'b1;
       end
-    end else if ((op_q.kind == TrkOpComplete) && ctl_i[op_q.idx].parked) begin
-      // A snoop that parks on an offered op raises it in place, because the
-      // op cannot be withdrawn and the snoop must not wait for a regular slot.
+    end else if (op_raise) begin
       op_q.urgent <= 1'b1;
     end
   end
@@ -444,8 +451,13 @@ module hwd_trk_sched
                     clk_i, rst_ni)
   `HWD_ASSERT_STABLE(a_sched_req_stable, d2h_req_valid_o, d2h_req_ready_i, d2h_req_o, clk_i,
                      rst_ni)
+  // The held op changes only to an urgent completion that displaces it.
   `HWD_ASSERT(a_sched_op_stable, op_valid_o && !op_ready_i |=> op_valid_o &&
-              $stable({op_o.kind, op_o.idx, op_o.opcode, op_o.addr, op_o.buf_idx}),
+              ($stable({op_o.kind, op_o.idx, op_o.opcode, op_o.go_state, op_o.go_err, op_o.addr,
+                        op_o.has_way, op_o.way, op_o.write, op_o.full, op_o.owned_replay,
+                        op_o.port, op_o.buf_idx, op_o.commit_idx}) ||
+               ((op_o.kind == TrkOpComplete) && op_o.urgent && !$past(op_o.urgent) &&
+                (op_o.idx != $past(op_o.idx)))),
               clk_i, rst_ni)
   `HWD_ASSERT(a_sched_op_urgent_rise, op_valid_o && !op_ready_i |=>
               !(($past(op_o.urgent)) && !op_o.urgent), clk_i, rst_ni)
@@ -495,6 +507,8 @@ module hwd_trk_sched
                ctl_i[op_o.idx].got_go && !ctl_i[op_o.idx].go_err && trk_loaded[op_o.idx] &&
                cb_busy_q[op_o.commit_idx] && (cb_trk_q[op_o.commit_idx] == op_o.idx)),
               clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_urgent_offered, op_pick_urgent && !(op_valid_q && op_q.urgent) |=>
+              op_valid_q && op_q.urgent, clk_i, rst_ni)
   `HWD_ASSERT(a_sched_op_urgent_parked, op_valid_o && op_o.urgent |-> ctl_i[op_o.idx].parked,
               clk_i, rst_ni)
   `HWD_ASSERT(a_sched_op_replay_ok, op_valid_o && (op_o.kind == TrkOpReplay) |->
@@ -523,6 +537,9 @@ module hwd_trk_sched
               |-> $past(!(|host_wait) && (load_gap_q == '0)), clk_i, rst_ni)
 
   `HWD_COVER(c_sched_op_urgent, op_valid_o && op_ready_i && op_o.urgent, clk_i, rst_ni)
+  `HWD_COVER(c_sched_op_displace_replay, op_displace && (op_q.kind == TrkOpReplay), clk_i, rst_ni)
+  `HWD_COVER(c_sched_op_displace_complete, op_displace && (op_q.kind == TrkOpComplete), clk_i,
+             rst_ni)
   `HWD_COVER(c_sched_write_replay_held, (|host_wait) && (|write_replay_wait), clk_i, rst_ni)
   `HWD_COVER(c_sched_commit_full, &cb_busy_q, clk_i, rst_ni)
   `HWD_COVER(c_sched_plain_full, !plain_room && |rs_parked, clk_i, rst_ni)

@@ -293,6 +293,17 @@ module hwd_trk_slice_tb;
 
   resend_trace_t              resend_trace       [         $];
 
+  // offered ops, and ops displaced by an urgent completion
+  typedef struct {
+    longint  cycle;
+    trk_op_t op;
+    bit      taken;
+  } op_trace_t;
+
+  bit                         trace_op;
+  op_trace_t                  op_trace           [         $];
+  int                         displaced;
+
   function automatic void fail(string msg);
     errors++;
     $display("[%0d] ERROR %s", cycle, msg);
@@ -655,8 +666,12 @@ module hwd_trk_slice_tb;
       held.urgent = 1'b0;
       now.urgent  = 1'b0;
       if (!op_valid) fail("op_valid dropped before op_ready");
-      else if (held != now) fail("op_o changed before op_ready");
-      else if (op_q.urgent && !op.urgent) fail("op_o urgent fell before op_ready");
+      else if (held != now) begin
+        if (op_q.urgent || !op.urgent || op.kind != TrkOpComplete || op.idx == op_q.idx)
+          fail($sformatf("op for tracker %0d changed before op_ready to kind %0d urgent %0d %s %0d",
+                         op_q.idx, op.kind, op.urgent, "for tracker", op.idx));
+        else displaced++;
+      end else if (op_q.urgent && !op.urgent) fail("op_o urgent fell before op_ready");
     end
     if (req_valid_q && !req_ready_q && (!req_valid || req != req_q))
       fail("d2h_req dropped or changed before ready");
@@ -704,6 +719,13 @@ module hwd_trk_slice_tb;
     end
     fire_op   = op_valid && op_ready;
     fire_op_v = op;
+    if (trace_op && op_valid) begin
+      op_trace_t e;
+      e.cycle = cycle;
+      e.op    = op;
+      e.taken = op_ready;
+      op_trace.push_back(e);
+    end
 
     // A request may be urgent when a tracker with a parked snoop waited
     // behind it in an earlier cycle of its offer or in the cycle it was
@@ -776,8 +798,10 @@ module hwd_trk_slice_tb;
 
       if (o.owned_replay != m.owned_replay)
         fail($sformatf("%s: owned_replay %0d, expected %0d", who, o.owned_replay, m.owned_replay));
+      // An op already offered when the park shows in the table is raised in
+      // the next cycle.
       urgent_exp = m.parked;
-      if (o.urgent != urgent_exp)
+      if (o.urgent != urgent_exp && !(m.parked && !o.urgent && cycle == m.park_cycle))
         fail($sformatf("%s: urgent %0d, expected %0d", who, o.urgent, urgent_exp));
     end else begin
       if (!m.woken || m.op_taken) fail({who, ": replay offered for a tracker that was not woken"});
@@ -811,7 +835,7 @@ module hwd_trk_slice_tb;
       fail($sformatf("resend for tracker %0d names commit line %0d held by tracker %0d", hit,
                      r.commit_idx, owner));
     if (r.urgent && !model[hit].parked && !resend_cause)
-      fail($sformatf("urgent resend for tracker %0d with no parked snoop on it or waiting behind it",
+      fail($sformatf("urgent resend for tracker %0d, no parked snoop on it or waiting behind it",
                      hit));
     if (!model[hit].resend_seen) begin
       if (outstanding_resends() >= CommitDepth && owner < 0)
@@ -1785,12 +1809,13 @@ module hwd_trk_slice_tb;
     op_hold = 1'b0;
     wait_quiet();
     if (parked_answers != answers + 1) fail("parked snoop not seen in the status at T2");
+    // The urgent completion displaced the op held at the arbiter.
     if (op_log.size() != 3) fail($sformatf("%0d ops granted, expected 3", op_log.size()));
-    else if (op_log[1].idx != trk_idx_t'(y) || !op_log[1].urgent)
+    else if (op_log[0].idx != trk_idx_t'(y) || !op_log[0].urgent)
       fail($sformatf(
-           "second op was tracker %0d urgent %0d, expected parked tracker %0d urgent",
-           op_log[1].idx,
-           op_log[1].urgent,
+           "first op was tracker %0d urgent %0d, expected parked tracker %0d urgent",
+           op_log[0].idx,
+           op_log[0].urgent,
            y
            ));
   endtask
@@ -1963,6 +1988,194 @@ module hwd_trk_slice_tb;
       if (op_log[k].idx == trk_idx_t'(y) && !op_log[k].urgent)
         fail("parked writer completed without urgent");
     fill_done_max = 6;
+  endtask
+
+  // An urgent completion takes the place of an offered op that is neither
+  // urgent nor granted, within one cycle of becoming pending. The displaced
+  // op is offered again later and completes exactly once.
+  function automatic longint first_offer(int idx, longint from, output bit urgent);
+    foreach (op_trace[k])
+      if (op_trace[k].cycle >= from && op_trace[k].op.idx == trk_idx_t'(idx)) begin
+        urgent = op_trace[k].op.urgent;
+        return op_trace[k].cycle;
+      end
+    urgent = 0;
+    return -1;
+  endfunction
+
+  function automatic bit offered_at(int idx, longint at, output bit urgent);
+    foreach (op_trace[k])
+      if (op_trace[k].cycle == at) begin
+        urgent = op_trace[k].op.urgent;
+        return op_trace[k].op.idx == trk_idx_t'(idx);
+      end
+    urgent = 0;
+    return 0;
+  endfunction
+
+  function automatic int ops_of(int idx, trk_op_e kind);
+    int n = 0;
+    foreach (op_log[k]) if (op_log[k].idx == trk_idx_t'(idx) && op_log[k].kind == kind) n++;
+    return n;
+  endfunction
+
+  task automatic wait_offered(int idx, trk_op_e kind, string what);
+    int n = 0;
+    while (!(op_valid && op.idx == trk_idx_t'(idx) && op.kind == kind) && n++ < 200) tick();
+    if (n > 200) fail({what, " never offered"});
+  endtask
+
+  // the pending urgent completion u must be offered at pending + 1 in place
+  // of the held op
+  task automatic expect_displace(int held, int u, longint pending, string what);
+    bit     urgent;
+    longint at;
+    if (!offered_at(held, pending, urgent) || urgent)
+      fail($sformatf("%s: tracker %0d not offered plain while the urgent completion was pending",
+                     what, held));
+    at = first_offer(u, pending, urgent);
+    if (at < 0 || at > pending + 1 || !urgent)
+      fail($sformatf("%s: urgent completion of tracker %0d offered at pending+%0d urgent %0d, %s",
+                     what, u, at - pending, urgent, "expected pending+1"));
+  endtask
+
+  task automatic test_op_displace();
+    int         h;
+    int         r;
+    int         b;
+    int         a;
+    int         c;
+    int         count_before;
+    longint     pending;
+    longint     at;
+    bit         urgent;
+    line_addr_t la = pick_addr(140);
+
+    trace_op  = 1'b1;
+    op_log.delete();
+    displaced = 0;
+
+    // a read replay held at the arbiter, displaced by an urgent completion
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, la, 0, 100, h);
+    do_alloc(D2hRdShared, 0, 1, 1, h, 0, 0, la, 1, 101, r);
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(141), 2, 102, b);
+    model[r].plan        = PlanIssue;
+    model[r].plan_opcode = D2hRdShared;
+    wait_issued(h);
+    wait_issued(b);
+    finish_read(h, MesiE);
+    while (!model[h].op_taken) tick();
+    op_hold = 1'b1;
+    wait_offered(r, TrkOpReplay, "read replay");
+    finish_read(b, MesiS);
+    tick(30);
+    if (!(op_valid && op.idx == trk_idx_t'(r))) fail("plain completion displaced the read replay");
+    park_snoop(b, 3, SnpData);
+    while (!model[b].parked) tick();
+    pending = model[b].park_cycle;
+    tick(20);
+    expect_displace(r, b, pending, "read replay");
+    op_hold = 1'b0;
+    wait_free(b);
+    wait_issued(r);
+    finish_read(r, MesiS);
+    wait_free(r);
+    if (ops_of(r, TrkOpReplay) != 1 || ops_of(r, TrkOpComplete) != 1)
+      fail($sformatf("displaced read replay granted %0d times and completed %0d times",
+                     ops_of(r, TrkOpReplay), ops_of(r, TrkOpComplete)));
+    wait_quiet();
+
+    // a plain completion held at the arbiter, displaced by an urgent completion
+    op_log.delete();
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(142), 0, 103, a);
+    do_alloc(D2hRdOwn, 0, 1, 0, -1, 0, 0, pick_addr(143), 1, 104, c);
+    wait_issued(a);
+    wait_issued(c);
+    op_hold = 1'b1;
+    finish_read(a, MesiS);
+    wait_offered(a, TrkOpComplete, "plain completion");
+    finish_read(c, MesiE);
+    tick(30);
+    park_snoop(c, 4, SnpInv);
+    while (!model[c].parked) tick();
+    pending = model[c].park_cycle;
+    tick(20);
+    expect_displace(a, c, pending, "plain completion");
+    op_hold = 1'b0;
+    wait_free(a);
+    wait_free(c);
+    if (ops_of(a, TrkOpComplete) != 1)
+      fail($sformatf("displaced completion granted %0d times", ops_of(a, TrkOpComplete)));
+    wait_quiet();
+
+    // both snoops park in one cycle: the offered op is raised, not displaced
+    op_log.delete();
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(144), 2, 105, a);
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(145), 3, 106, c);
+    wait_issued(a);
+    wait_issued(c);
+    op_hold = 1'b1;
+    finish_read(a, MesiS);
+    wait_offered(a, TrkOpComplete, "plain completion");
+    finish_read(c, MesiS);
+    tick(30);
+    park_next.idx     = trk_idx_t'(a);
+    park_next.slot    = snp_slot_t'(5);
+    park_next.opcode  = SnpData;
+    park_req          = 1'b1;
+    dpark_next.idx    = trk_idx_t'(c);
+    dpark_next.slot   = snp_slot_t'(6);
+    dpark_next.opcode = SnpData;
+    dpark_req         = 1'b1;
+    while (!model[a].parked) tick();
+    pending = model[a].park_cycle;
+    tick(20);
+    for (longint t = pending + 1; t <= pending + 20; t++)
+      if (!offered_at(a, t, urgent) || !urgent) begin
+        fail($sformatf("offered completion of tracker %0d not raised in place at pending+%0d", a,
+                       t - pending));
+        break;
+      end
+    op_hold = 1'b0;
+    wait_free(a);
+    wait_free(c);
+    if (op_log.size() != 2 || op_log[0].idx != trk_idx_t'(a) || !op_log[0].urgent ||
+        !op_log[1].urgent)
+      fail("raised completion not granted ahead of the other urgent completion");
+    wait_quiet();
+
+    // displaced one cycle before its own snoop parks, then offered as urgent
+    op_log.delete();
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(146), 0, 107, a);
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(147), 1, 108, c);
+    wait_issued(a);
+    wait_issued(c);
+    op_hold = 1'b1;
+    finish_read(a, MesiS);
+    wait_offered(a, TrkOpComplete, "plain completion");
+    finish_read(c, MesiS);
+    tick(30);
+    count_before = displaced;
+    park_snoop(c, 7, SnpInv);
+    park_snoop(a, 8, SnpInv);
+    while (!model[a].parked) tick();
+    pending = model[c].park_cycle;
+    if (model[a].park_cycle != pending + 1) fail("snoops did not park in consecutive cycles");
+    tick(20);
+    expect_displace(a, c, pending, "completion in its own park cycle");
+    op_hold = 1'b0;
+    wait_free(a);
+    wait_free(c);
+    if (op_log.size() != 2 || op_log[0].idx != trk_idx_t'(c) || op_log[1].idx != trk_idx_t'(a) ||
+        !op_log[1].urgent)
+      fail("completion displaced in its own park cycle not granted as urgent after the other");
+    if (displaced != count_before + 1)
+      fail($sformatf("%0d displacements, expected 1", displaced - count_before));
+    wait_quiet();
+
+    trace_op = 1'b0;
+    $display("op_displace: %0d displacements seen", displaced);
+    if (displaced != 3) fail($sformatf("%0d displacements in the test, expected 3", displaced));
   endtask
 
   // flush range flag against its contract, each case a flush of its own
@@ -2708,6 +2921,8 @@ module hwd_trk_slice_tb;
     port_busy          = 0;
     port_urgent_cycles = 0;
     trace_resend       = 0;
+    trace_op           = 0;
+    displaced          = 0;
     resend_cause       = 0;
     waiter_prev        = 0;
     parked_answers     = 0;
@@ -2758,6 +2973,7 @@ module hwd_trk_slice_tb;
       "resend":       test_resend();
       "resend16":     test_resend16();
       "resend_raise": test_resend_raise();
+      "op_displace":  test_op_displace();
       "own_read":     test_own_read();
       "park_status":  test_park_status();
       "write_go_i":   test_write_go_i();
