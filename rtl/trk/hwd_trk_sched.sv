@@ -117,17 +117,25 @@ module hwd_trk_sched
 
   // A write replay that finds its line in E or M loads the line into the
   // host half array ahead of the H2D Data lanes. Such replays are held back
-  // while host halves wait to be written, and for three cycles after one is
-  // granted, so a host half never waits more than one cycle for a load.
+  // while host halves wait to be written, while one is offered and for two
+  // cycles after one is granted, so a host half never waits more than one
+  // cycle for a load.
+  // The hold looks at the offered replay rather than its grant, so that
+  // op_ready_i, which arrives late from the bank arbiter, never reaches the
+  // pick. A replay is loaded only when the register is empty or granted, and
+  // an offered write replay is then the granted one, so the picks are the
+  // same. A displacement loads only an urgent completion.
   logic       write_replay_fire;
+  logic       write_replay_offered;
   logic [1:0] load_gap_q;
 
   for (genvar i = 0; i < TrkPerBank; i++) begin : g_host_wait
     assign host_wait[i] = rec_i[i].write && ((ctl_i[i].seen & ~ctl_i[i].wr) != 2'b00);
   end
 
-  assign write_replay_fire = op_valid_q && op_ready_i && (op_q.kind == TrkOpReplay) && op_q.write;
-  assign load_hold         = (|host_wait) || (load_gap_q != '0) || write_replay_fire;
+  assign write_replay_offered = op_valid_q && (op_q.kind == TrkOpReplay) && op_q.write;
+  assign write_replay_fire    = write_replay_offered && op_ready_i;
+  assign load_hold            = (|host_wait) || (load_gap_q != '0) || write_replay_offered;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -239,6 +247,8 @@ module hwd_trk_sched
   trk_idx_t              op_pick_idx;
   trk_idx_t              op_ptr_q;
   logic                  op_load;
+  logic                  op_raise;
+  logic                  op_displace;
   logic                  op_pick_urgent;
   logic                  op_pick_replay;
   commit_idx_t           op_pick_commit;
@@ -267,7 +277,14 @@ module hwd_trk_sched
 
   assign op_pick_commit = trk_line_q[op_pick_idx];
 
-  assign op_load = !op_valid_q || op_ready_i;
+  // A snoop that parks on the tracker of an offered completion raises it in
+  // place. Otherwise an urgent completion of another tracker takes the place
+  // of an offered op that is neither urgent nor granted, and the displaced op
+  // is picked again later from its tracker, whose state the register never
+  // changes. The pick skips the held tracker, so the two never coincide.
+  assign op_raise    = op_valid_q && (op_q.kind == TrkOpComplete) && ctl_i[op_q.idx].parked;
+  assign op_displace = op_valid_q && !op_q.urgent && !op_raise && op_pick_urgent;
+  assign op_load     = !op_valid_q || op_ready_i || op_displace;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,9 +311,7 @@ module hwd_trk_sched
         op_q.commit_idx   <= op_pick_commit;
         op_ptr_q          <= op_pick_idx + 1'b1;
       end
-    end else if ((op_q.kind == TrkOpComplete) && ctl_i[op_q.idx].parked) begin
-      // A snoop that parks on an offered op raises it in place, because the
-      // op cannot be withdrawn and the snoop must not wait for a regular slot.
+    end else if (op_raise) begin
       op_q.urgent <= 1'b1;
     end
   end
@@ -328,6 +343,7 @@ module hwd_trk_sched
   logic                          rs_pick_urgent;
   logic                          rs_fire;
   logic                          rs_load;
+  logic                          rs_raise;
 
   always_comb begin
     for (int c = 0; c < CommitDepth; c++) begin
@@ -371,7 +387,13 @@ module hwd_trk_sched
   assign rs_fire = |(rs_valid_q & resend_ready_i);
   assign rs_load = (!(|rs_valid_q) || rs_fire) && line_valid && rs_pick_valid;
 
-  // request to the port, raised to urgent in place when a snoop parks
+  // A waiting request is raised when a snoop parks on its own tracker, and
+  // also while a tracker of the slice with a parked snoop waits behind it,
+  // because a plain request can wait at a port for as long as other banks
+  // keep it busy with urgent ones.
+  assign rs_raise = (|rs_valid_q) && (ctl_i[rs_trk_q].parked || rs_pick_urgent);
+
+  // request to the port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rs_valid_q <= '0;
@@ -387,7 +409,7 @@ module hwd_trk_sched
       rs_ptr_q        <= rs_pick_idx + 1'b1;
     end else if (rs_fire) begin
       rs_valid_q <= '0;
-    end else if (ctl_i[rs_trk_q].parked) begin
+    end else if (rs_raise) begin
       rs_q.urgent <= 1'b1;
     end
   end
@@ -429,8 +451,13 @@ module hwd_trk_sched
                     clk_i, rst_ni)
   `HWD_ASSERT_STABLE(a_sched_req_stable, d2h_req_valid_o, d2h_req_ready_i, d2h_req_o, clk_i,
                      rst_ni)
+  // The held op changes only to an urgent completion that displaces it.
   `HWD_ASSERT(a_sched_op_stable, op_valid_o && !op_ready_i |=> op_valid_o &&
-              $stable({op_o.kind, op_o.idx, op_o.opcode, op_o.addr, op_o.buf_idx}),
+              ($stable({op_o.kind, op_o.idx, op_o.opcode, op_o.go_state, op_o.go_err, op_o.addr,
+                        op_o.has_way, op_o.way, op_o.write, op_o.full, op_o.owned_replay,
+                        op_o.port, op_o.buf_idx, op_o.commit_idx}) ||
+               ((op_o.kind == TrkOpComplete) && op_o.urgent && !$past(op_o.urgent) &&
+                (op_o.idx != $past(op_o.idx)))),
               clk_i, rst_ni)
   `HWD_ASSERT(a_sched_op_urgent_rise, op_valid_o && !op_ready_i |=>
               !(($past(op_o.urgent)) && !op_o.urgent), clk_i, rst_ni)
@@ -438,6 +465,8 @@ module hwd_trk_sched
                      {resend_valid_o, resend_o.buf_idx, resend_o.commit_idx}, clk_i, rst_ni)
   `HWD_ASSERT(a_sched_resend_urgent_rise, |resend_valid_o && !(|(resend_valid_o & resend_ready_i))
               |=> !($past(resend_o.urgent) && !resend_o.urgent), clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_resend_raise, |resend_valid_o && !(|(resend_valid_o & resend_ready_i)) &&
+              (|rs_parked) |=> resend_o.urgent, clk_i, rst_ni)
   `HWD_ASSERT(a_sched_resend_owner_held, |resend_valid_o |->
               (cb_trk_q[resend_o.commit_idx] == rs_trk_q), clk_i, rst_ni)
   `HWD_ASSERT_ONEHOT0(a_sched_resend_one, resend_valid_o, clk_i, rst_ni)
@@ -478,6 +507,8 @@ module hwd_trk_sched
                ctl_i[op_o.idx].got_go && !ctl_i[op_o.idx].go_err && trk_loaded[op_o.idx] &&
                cb_busy_q[op_o.commit_idx] && (cb_trk_q[op_o.commit_idx] == op_o.idx)),
               clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_urgent_offered, op_pick_urgent && !(op_valid_q && op_q.urgent) |=>
+              op_valid_q && op_q.urgent, clk_i, rst_ni)
   `HWD_ASSERT(a_sched_op_urgent_parked, op_valid_o && op_o.urgent |-> ctl_i[op_o.idx].parked,
               clk_i, rst_ni)
   `HWD_ASSERT(a_sched_op_replay_ok, op_valid_o && (op_o.kind == TrkOpReplay) |->
@@ -506,9 +537,14 @@ module hwd_trk_sched
               |-> $past(!(|host_wait) && (load_gap_q == '0)), clk_i, rst_ni)
 
   `HWD_COVER(c_sched_op_urgent, op_valid_o && op_ready_i && op_o.urgent, clk_i, rst_ni)
+  `HWD_COVER(c_sched_op_displace_replay, op_displace && (op_q.kind == TrkOpReplay), clk_i, rst_ni)
+  `HWD_COVER(c_sched_op_displace_complete, op_displace && (op_q.kind == TrkOpComplete), clk_i,
+             rst_ni)
   `HWD_COVER(c_sched_write_replay_held, (|host_wait) && (|write_replay_wait), clk_i, rst_ni)
   `HWD_COVER(c_sched_commit_full, &cb_busy_q, clk_i, rst_ni)
   `HWD_COVER(c_sched_plain_full, !plain_room && |rs_parked, clk_i, rst_ni)
+  `HWD_COVER(c_sched_resend_raised_behind, |resend_valid_o && resend_o.urgent &&
+             !ctl_i[rs_trk_q].parked, clk_i, rst_ni)
   `HWD_COVER(c_sched_issue_back_to_back, issue_fire_o && $past(issue_fire_o), clk_i, rst_ni)
 
 endmodule

@@ -15,6 +15,7 @@ module hwd_trk_slice_tb;
   localparam int unsigned T2Distance = 2;
   localparam int unsigned UnparkedLines = 8;
   localparam int unsigned PickSettle = 4;
+  localparam int unsigned PortUrgentTurn = NumBanks;
 
   typedef enum int {
     PlanIssue,
@@ -195,6 +196,9 @@ module hwd_trk_slice_tb;
   bit          resend_hold;
   bit          fill_done_hold;
   bit          commit_hold;
+  bit          port_busy;
+  bit          trace_resend;
+  int          port_urgent_cycles;
   bit          verbose;
 
   h2d_rsp_t    rsp_queue        [           $];
@@ -275,6 +279,30 @@ module hwd_trk_slice_tb;
   logic        [NumPorts-1:0] resend_valid_q;
   resend_req_t                resend_q;
   logic        [NumPorts-1:0] resend_ready_q;
+
+  // resend offers and the parked trackers waiting behind them
+  bit                         resend_cause;
+  bit                         waiter_prev;
+
+  typedef struct {
+    longint      cycle;
+    int          port;
+    resend_req_t r;
+    bit          taken;
+  } resend_trace_t;
+
+  resend_trace_t              resend_trace       [         $];
+
+  // offered ops, and ops displaced by an urgent completion
+  typedef struct {
+    longint  cycle;
+    trk_op_t op;
+    bit      taken;
+  } op_trace_t;
+
+  bit                         trace_op;
+  op_trace_t                  op_trace           [         $];
+  int                         displaced;
 
   function automatic void fail(string msg);
     errors++;
@@ -482,6 +510,22 @@ module hwd_trk_slice_tb;
       for (int p = 0; p < NumPorts; p++) rb_ready[p][l] = chance(rb_ready_pct);
     end
     for (int p = 0; p < NumPorts; p++) resend_ready[p] = !resend_hold && chance(resend_ready_pct);
+
+    // A port kept busy by other banks' urgent resends takes none of this
+    // bank's plain requests, and an urgent one only in its last round robin
+    // turn.
+    if (port_busy) begin
+      resend_ready = '0;
+      if (|resend_valid && resend.urgent) begin
+        port_urgent_cycles++;
+        if (port_urgent_cycles == PortUrgentTurn) begin
+          resend_ready       = resend_valid;
+          port_urgent_cycles = 0;
+        end
+      end else begin
+        port_urgent_cycles = 0;
+      end
+    end
   endtask
 
   // T2 actions of the pipeline for an op granted two cycles earlier
@@ -570,6 +614,8 @@ module hwd_trk_slice_tb;
       op_valid_q     = 1'b0;
       req_valid_q    = 1'b0;
       resend_valid_q = '0;
+      resend_cause   = 1'b0;
+      waiter_prev    = 1'b0;
       flush_q        = 1'b0;
       idle_age       = FlushHold;
       if (op_valid || req_valid || |resend_valid || |fill_valid || |rb_valid)
@@ -620,8 +666,12 @@ module hwd_trk_slice_tb;
       held.urgent = 1'b0;
       now.urgent  = 1'b0;
       if (!op_valid) fail("op_valid dropped before op_ready");
-      else if (held != now) fail("op_o changed before op_ready");
-      else if (op_q.urgent && !op.urgent) fail("op_o urgent fell before op_ready");
+      else if (held != now) begin
+        if (op_q.urgent || !op.urgent || op.kind != TrkOpComplete || op.idx == op_q.idx)
+          fail($sformatf("op for tracker %0d changed before op_ready to kind %0d urgent %0d %s %0d",
+                         op_q.idx, op.kind, op.urgent, "for tracker", op.idx));
+        else displaced++;
+      end else if (op_q.urgent && !op.urgent) fail("op_o urgent fell before op_ready");
     end
     if (req_valid_q && !req_ready_q && (!req_valid || req != req_q))
       fail("d2h_req dropped or changed before ready");
@@ -669,9 +719,34 @@ module hwd_trk_slice_tb;
     end
     fire_op   = op_valid && op_ready;
     fire_op_v = op;
+    if (trace_op && op_valid) begin
+      op_trace_t e;
+      e.cycle = cycle;
+      e.op    = op;
+      e.taken = op_ready;
+      op_trace.push_back(e);
+    end
+
+    // A request may be urgent when a tracker with a parked snoop waited
+    // behind it in an earlier cycle of its offer or in the cycle it was
+    // loaded.
+    if (|resend_valid && !(|(resend_valid_q & ~resend_ready_q))) resend_cause = waiter_prev;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (resend_valid[p]) begin
+        resend_trace_t e;
+        check_resend_offer(p, resend);
+        if (!trace_resend) continue;
+        e.cycle = cycle;
+        e.port  = p;
+        e.r     = resend;
+        e.taken = resend_ready[p];
+        resend_trace.push_back(e);
+      end
+    end
+    waiter_prev = parked_waiter();
+    if (|resend_valid) resend_cause |= waiter_prev;
 
     if (op_valid) check_op_offer(op);
-    for (int p = 0; p < NumPorts; p++) if (resend_valid[p]) check_resend_offer(p, resend);
     check_inrange();
     check_probe();
 
@@ -723,8 +798,10 @@ module hwd_trk_slice_tb;
 
       if (o.owned_replay != m.owned_replay)
         fail($sformatf("%s: owned_replay %0d, expected %0d", who, o.owned_replay, m.owned_replay));
+      // An op already offered when the park shows in the table is raised in
+      // the next cycle.
       urgent_exp = m.parked;
-      if (o.urgent != urgent_exp)
+      if (o.urgent != urgent_exp && !(m.parked && !o.urgent && cycle == m.park_cycle))
         fail($sformatf("%s: urgent %0d, expected %0d", who, o.urgent, urgent_exp));
     end else begin
       if (!m.woken || m.op_taken) fail({who, ": replay offered for a tracker that was not woken"});
@@ -757,8 +834,9 @@ module hwd_trk_slice_tb;
     if (owner >= 0 && owner != hit && !(retire_valid && retire_idx == trk_idx_t'(owner)))
       fail($sformatf("resend for tracker %0d names commit line %0d held by tracker %0d", hit,
                      r.commit_idx, owner));
-    if (r.urgent && !model[hit].parked)
-      fail($sformatf("urgent resend for tracker %0d without a parked snoop", hit));
+    if (r.urgent && !model[hit].parked && !resend_cause)
+      fail($sformatf("urgent resend for tracker %0d, no parked snoop on it or waiting behind it",
+                     hit));
     if (!model[hit].resend_seen) begin
       if (outstanding_resends() >= CommitDepth && owner < 0)
         fail($sformatf("resend for tracker %0d while %0d resends hold the commit buffer", hit,
@@ -770,6 +848,13 @@ module hwd_trk_slice_tb;
         fail($sformatf("resend for tracker %0d with a parked snoop not urgent", hit));
       model[hit].resend_seen = 1'b1;
     end
+  endfunction
+
+  // a tracker with a parked snoop due for its resend and not yet offered one
+  function automatic bit parked_waiter();
+    for (int i = 0; i < TrkPerBank; i++)
+      if (model[i].live && model[i].parked && resend_due(i) && !model[i].resend_seen) return 1'b1;
+    return 1'b0;
   endfunction
 
   // lines held by trackers without a parked snoop, leaving out a holder that
@@ -1724,12 +1809,13 @@ module hwd_trk_slice_tb;
     op_hold = 1'b0;
     wait_quiet();
     if (parked_answers != answers + 1) fail("parked snoop not seen in the status at T2");
+    // The urgent completion displaced the op held at the arbiter.
     if (op_log.size() != 3) fail($sformatf("%0d ops granted, expected 3", op_log.size()));
-    else if (op_log[1].idx != trk_idx_t'(y) || !op_log[1].urgent)
+    else if (op_log[0].idx != trk_idx_t'(y) || !op_log[0].urgent)
       fail($sformatf(
-           "second op was tracker %0d urgent %0d, expected parked tracker %0d urgent",
-           op_log[1].idx,
-           op_log[1].urgent,
+           "first op was tracker %0d urgent %0d, expected parked tracker %0d urgent",
+           op_log[0].idx,
+           op_log[0].urgent,
            y
            ));
   endtask
@@ -1801,6 +1887,295 @@ module hwd_trk_slice_tb;
     if (resend_log.size() != 2 || resend_log[0] != w4)
       fail($sformatf("resend order %p, expected parked tracker %0d first", resend_log, w4));
     fill_done_max = 6;
+  endtask
+
+  // A plain resend held at a busy port is raised in the cycle after a parked
+  // tracker of the slice starts to wait behind it, and that tracker's own
+  // request is offered urgent by c+5 and taken by c+8.
+  task automatic test_resend_raise();
+    int            x;
+    int            y;
+    int            n;
+    longint        c;
+    longint        x_taken;
+    longint        y_offer;
+    longint        y_taken;
+    resend_trace_t at_c;
+    resend_trace_t at_c1;
+    bit            seen_c;
+    bit            seen_c1;
+
+    fill_done_max = 2;
+    port_busy     = 1'b1;
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, pick_addr(130), 0, 90, x);
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, pick_addr(131), 1, 91, y);
+    wait_issued(x);
+    wait_issued(y);
+
+    // X offered plain and held, then Y due behind it
+    send_go(x, MesiE);
+    send_half(x, 0);
+    send_half(x, 1);
+    n = 0;
+    while (!model[x].resend_seen && n++ < 100) tick();
+    if (!model[x].resend_seen) fail("no resend offered for the first writer");
+    send_go(y, MesiM);
+    send_half(y, 1);
+    send_half(y, 0);
+    n = 0;
+    while (!resend_due(y) && n++ < 100) tick();
+    tick(20);
+    if (model[y].resend_seen || model[x].resend_taken)
+      fail("second writer offered, or the plain request taken, at a busy port");
+    if (resend.urgent) fail("plain request urgent before any snoop parked");
+
+    // the snoop parks on Y, which has long waited for its request
+    resend_trace.delete();
+    trace_resend = 1'b1;
+    park_snoop(y, 21, SnpInv);
+    while (!model[y].parked) tick();
+    c = model[y].park_cycle;
+    n = 0;
+    while (!model[y].resend_taken && n++ < 40) tick();
+    tick();
+    trace_resend = 1'b0;
+
+    seen_c   = 0;
+    seen_c1  = 0;
+    x_taken  = -1;
+    y_offer  = -1;
+    y_taken  = -1;
+    foreach (resend_trace[k]) begin
+      resend_trace_t e = resend_trace[k];
+      bit is_x = (e.port == model[x].a.port) && (e.r.buf_idx == model[x].a.buf_idx);
+      if (e.cycle == c) begin
+        at_c   = e;
+        seen_c = is_x;
+      end
+      if (e.cycle == c + 1) begin
+        at_c1   = e;
+        seen_c1 = is_x;
+      end
+      if (is_x && e.taken && x_taken < 0) x_taken = e.cycle;
+      if (!is_x && y_offer < 0) begin
+        y_offer = e.cycle;
+        if (!e.r.urgent) fail($sformatf("parked writer's request offered plain at c+%0d",
+                                        e.cycle - c));
+      end
+      if (!is_x && e.taken && y_taken < 0) y_taken = e.cycle;
+    end
+    if (!seen_c || at_c.r.urgent)
+      fail($sformatf("at c the plain request was not offered as plain (offered %0d urgent %0d)",
+                     seen_c, at_c.r.urgent));
+    if (!seen_c1 || !at_c1.r.urgent)
+      fail($sformatf("at c+1 the held request was not raised (offered %0d urgent %0d)", seen_c1,
+                     at_c1.r.urgent));
+    if (x_taken != c + PortUrgentTurn)
+      fail($sformatf("raised request taken at c+%0d, expected c+%0d", x_taken - c,
+                     PortUrgentTurn));
+    if (y_offer != c + PortUrgentTurn + 1)
+      fail($sformatf("parked writer's request offered at c+%0d, expected c+%0d", y_offer - c,
+                     PortUrgentTurn + 1));
+    if (y_taken < 0 || y_taken > c + 8)
+      fail($sformatf("parked writer's request taken at c+%0d, bound c+8", y_taken - c));
+    $display("resend_raise: c=%0d, raised at c+1, X taken c+%0d, Y offered c+%0d taken c+%0d", c,
+             x_taken - c, y_offer - c, y_taken - c);
+
+    port_busy = 1'b0;
+    op_log.delete();
+    wait_quiet();
+    foreach (op_log[k])
+      if (op_log[k].idx == trk_idx_t'(y) && !op_log[k].urgent)
+        fail("parked writer completed without urgent");
+    fill_done_max = 6;
+  endtask
+
+  // An urgent completion takes the place of an offered op that is neither
+  // urgent nor granted, within one cycle of becoming pending. The displaced
+  // op is offered again later and completes exactly once.
+  function automatic longint first_offer(int idx, longint from, output bit urgent);
+    foreach (op_trace[k])
+      if (op_trace[k].cycle >= from && op_trace[k].op.idx == trk_idx_t'(idx)) begin
+        urgent = op_trace[k].op.urgent;
+        return op_trace[k].cycle;
+      end
+    urgent = 0;
+    return -1;
+  endfunction
+
+  function automatic bit offered_at(int idx, longint at, output bit urgent);
+    foreach (op_trace[k])
+      if (op_trace[k].cycle == at) begin
+        urgent = op_trace[k].op.urgent;
+        return op_trace[k].op.idx == trk_idx_t'(idx);
+      end
+    urgent = 0;
+    return 0;
+  endfunction
+
+  function automatic int ops_of(int idx, trk_op_e kind);
+    int n = 0;
+    foreach (op_log[k]) if (op_log[k].idx == trk_idx_t'(idx) && op_log[k].kind == kind) n++;
+    return n;
+  endfunction
+
+  task automatic wait_offered(int idx, trk_op_e kind, string what);
+    int n = 0;
+    while (!(op_valid && op.idx == trk_idx_t'(idx) && op.kind == kind) && n++ < 200) tick();
+    if (n > 200) fail({what, " never offered"});
+  endtask
+
+  // the pending urgent completion u must be offered at pending + 1 in place
+  // of the held op
+  task automatic expect_displace(int held, int u, longint pending, string what);
+    bit     urgent;
+    longint at;
+    if (!offered_at(held, pending, urgent) || urgent)
+      fail($sformatf("%s: tracker %0d not offered plain while the urgent completion was pending",
+                     what, held));
+    at = first_offer(u, pending, urgent);
+    if (at < 0 || at > pending + 1 || !urgent)
+      fail($sformatf("%s: urgent completion of tracker %0d offered at pending+%0d urgent %0d, %s",
+                     what, u, at - pending, urgent, "expected pending+1"));
+  endtask
+
+  task automatic test_op_displace();
+    int         h;
+    int         r;
+    int         b;
+    int         a;
+    int         c;
+    int         count_before;
+    longint     pending;
+    longint     at;
+    bit         urgent;
+    line_addr_t la = pick_addr(140);
+
+    trace_op  = 1'b1;
+    op_log.delete();
+    displaced = 0;
+
+    // a read replay held at the arbiter, displaced by an urgent completion
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, la, 0, 100, h);
+    do_alloc(D2hRdShared, 0, 1, 1, h, 0, 0, la, 1, 101, r);
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(141), 2, 102, b);
+    model[r].plan        = PlanIssue;
+    model[r].plan_opcode = D2hRdShared;
+    wait_issued(h);
+    wait_issued(b);
+    finish_read(h, MesiE);
+    while (!model[h].op_taken) tick();
+    op_hold = 1'b1;
+    wait_offered(r, TrkOpReplay, "read replay");
+    finish_read(b, MesiS);
+    tick(30);
+    if (!(op_valid && op.idx == trk_idx_t'(r))) fail("plain completion displaced the read replay");
+    park_snoop(b, 3, SnpData);
+    while (!model[b].parked) tick();
+    pending = model[b].park_cycle;
+    tick(20);
+    expect_displace(r, b, pending, "read replay");
+    op_hold = 1'b0;
+    wait_free(b);
+    wait_issued(r);
+    finish_read(r, MesiS);
+    wait_free(r);
+    if (ops_of(r, TrkOpReplay) != 1 || ops_of(r, TrkOpComplete) != 1)
+      fail($sformatf("displaced read replay granted %0d times and completed %0d times",
+                     ops_of(r, TrkOpReplay), ops_of(r, TrkOpComplete)));
+    wait_quiet();
+
+    // a plain completion held at the arbiter, displaced by an urgent completion
+    op_log.delete();
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(142), 0, 103, a);
+    do_alloc(D2hRdOwn, 0, 1, 0, -1, 0, 0, pick_addr(143), 1, 104, c);
+    wait_issued(a);
+    wait_issued(c);
+    op_hold = 1'b1;
+    finish_read(a, MesiS);
+    wait_offered(a, TrkOpComplete, "plain completion");
+    finish_read(c, MesiE);
+    tick(30);
+    park_snoop(c, 4, SnpInv);
+    while (!model[c].parked) tick();
+    pending = model[c].park_cycle;
+    tick(20);
+    expect_displace(a, c, pending, "plain completion");
+    op_hold = 1'b0;
+    wait_free(a);
+    wait_free(c);
+    if (ops_of(a, TrkOpComplete) != 1)
+      fail($sformatf("displaced completion granted %0d times", ops_of(a, TrkOpComplete)));
+    wait_quiet();
+
+    // both snoops park in one cycle: the offered op is raised, not displaced
+    op_log.delete();
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(144), 2, 105, a);
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(145), 3, 106, c);
+    wait_issued(a);
+    wait_issued(c);
+    op_hold = 1'b1;
+    finish_read(a, MesiS);
+    wait_offered(a, TrkOpComplete, "plain completion");
+    finish_read(c, MesiS);
+    tick(30);
+    park_next.idx     = trk_idx_t'(a);
+    park_next.slot    = snp_slot_t'(5);
+    park_next.opcode  = SnpData;
+    park_req          = 1'b1;
+    dpark_next.idx    = trk_idx_t'(c);
+    dpark_next.slot   = snp_slot_t'(6);
+    dpark_next.opcode = SnpData;
+    dpark_req         = 1'b1;
+    while (!model[a].parked) tick();
+    pending = model[a].park_cycle;
+    tick(20);
+    for (longint t = pending + 1; t <= pending + 20; t++)
+      if (!offered_at(a, t, urgent) || !urgent) begin
+        fail($sformatf("offered completion of tracker %0d not raised in place at pending+%0d", a,
+                       t - pending));
+        break;
+      end
+    op_hold = 1'b0;
+    wait_free(a);
+    wait_free(c);
+    if (op_log.size() != 2 || op_log[0].idx != trk_idx_t'(a) || !op_log[0].urgent ||
+        !op_log[1].urgent)
+      fail("raised completion not granted ahead of the other urgent completion");
+    wait_quiet();
+
+    // displaced one cycle before its own snoop parks, then offered as urgent
+    op_log.delete();
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(146), 0, 107, a);
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(147), 1, 108, c);
+    wait_issued(a);
+    wait_issued(c);
+    op_hold = 1'b1;
+    finish_read(a, MesiS);
+    wait_offered(a, TrkOpComplete, "plain completion");
+    finish_read(c, MesiS);
+    tick(30);
+    count_before = displaced;
+    park_snoop(c, 7, SnpInv);
+    park_snoop(a, 8, SnpInv);
+    while (!model[a].parked) tick();
+    pending = model[c].park_cycle;
+    if (model[a].park_cycle != pending + 1) fail("snoops did not park in consecutive cycles");
+    tick(20);
+    expect_displace(a, c, pending, "completion in its own park cycle");
+    op_hold = 1'b0;
+    wait_free(a);
+    wait_free(c);
+    if (op_log.size() != 2 || op_log[0].idx != trk_idx_t'(c) || op_log[1].idx != trk_idx_t'(a) ||
+        !op_log[1].urgent)
+      fail("completion displaced in its own park cycle not granted as urgent after the other");
+    if (displaced != count_before + 1)
+      fail($sformatf("%0d displacements, expected 1", displaced - count_before));
+    wait_quiet();
+
+    trace_op = 1'b0;
+    $display("op_displace: %0d displacements seen", displaced);
+    if (displaced != 3) fail($sformatf("%0d displacements in the test, expected 3", displaced));
   endtask
 
   // flush range flag against its contract, each case a flush of its own
@@ -2543,6 +2918,13 @@ module hwd_trk_slice_tb;
     fill_done_max      = 6;
     commit_delay_max   = 3;
     commit_hold        = 0;
+    port_busy          = 0;
+    port_urgent_cycles = 0;
+    trace_resend       = 0;
+    trace_op           = 0;
+    displaced          = 0;
+    resend_cause       = 0;
+    waiter_prev        = 0;
     parked_answers     = 0;
     flush_q            = 0;
     flush_age          = 0;
@@ -2590,6 +2972,8 @@ module hwd_trk_slice_tb;
       "park":         test_park();
       "resend":       test_resend();
       "resend16":     test_resend16();
+      "resend_raise": test_resend_raise();
+      "op_displace":  test_op_displace();
       "own_read":     test_own_read();
       "park_status":  test_park_status();
       "write_go_i":   test_write_go_i();
