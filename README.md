@@ -61,11 +61,13 @@ synthesis the OpenROAD flow scripts with the ASAP7 platform (`$FLOW_HOME`).
 | `make lint` | Verilator `-Wall` and slang on the whole design; waivers with reasons are in `lint/verilator.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop or a conflicting driver |
 | `make test` | builds the top-level and unit testbenches and runs every test on its fixed seed; tests listed as known issues are reported and do not fail the run |
+| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the link credit counters and the tracker index pickers against reference models in `dv/formal` |
+| `make mutants` | plants each mutant of `dv/mutants/mutants.tsv` (deliberate test bugs) in a copy of the RTL and runs the test named for it; fails on a survivor that is neither waived nor proved equivalent |
+| `make coverage` | line and toggle coverage of the RTL by every top-level test (outside CI) |
 | `make model` | the two rumur protocol models (outside CI) |
-| `make mutants` | plants each mutant of `dv/mutants/mutants.tsv` in a copy of the RTL and runs its test (outside CI, see known issues) |
 | `make synth` | ASAP7 synthesis of every unit copy side by side (`HWD_SYNTH_JOBS`, default 3), the top with the units as black boxes, and slow-corner timing of the whole design as one netlist (outside CI); `make synth DESIGN_NAME=<unit>` does one unit |
 
-The test command that CI runs is `make lint elab test` (through `.ci/run`).
+The test command that CI runs is `make lint elab formal test mutants` (through `.ci/run`).
 
 ## Results
 
@@ -83,11 +85,42 @@ Targets are those of the requirements.
 | Eight snoops parked on writes of one bank, response after the last half | 40 cycles | 18 cycles | `make test` (`race_park8`) |
 | 32 snoops parked on writes of one bank, response after the last half | 40 cycles | 26 cycles | `make test` (`race_bound_bubbles`) |
 | Snoop parked on an ownership read while R is held back, response after the last half | 40 cycles | 12 cycles | `make test` (`own_no_rbeat_wait`) |
-| Forwarded data after its response, in every snoop bound test | 8 cycles | 2 cycles | `make test` (`race_snoop_load`, `race_park8`, `race_bound_bubbles`, `race_snoop_queue_bank`, `race_owned_replay_stream`) |
+| Snoops to lines with writes in flight under write load on four ports, all 256 trackers live at times, response after the last GO or half awaited | 40 cycles | 25 cycles (seeds 1 and 2, over 700 parked snoops each) | `make test` (`race_snoop_write_load`) |
+| Snoops at every offset from 4 cycles before to 6 after a GO or a last half, every bank, response after the last GO or half awaited | 40 cycles | 18 cycles (792 cases) | `make test` (`race_snoop_offset_sweep`) |
+| Read hit of a port that holds three refused reads of the same bank during a flush, first R beat after AR acceptance | 8 cycles | 7 cycles | `make test` (`flush_retry_room`) |
+| Write bursts and write lines a port holds with GO withheld | 32 and 64 | 32 and 64 | `make test` (`axi_wburst_limit`, `axi_wbuf_limit`) |
+| Forwarded data after its response, in every snoop bound test | 8 cycles | 2 cycles | `make test` (`race_snoop_load`, `race_park8`, `race_bound_bubbles`, `race_snoop_queue_bank`, `race_owned_replay_stream`, `race_snoop_write_load`, `race_snoop_offset_sweep`) |
 | Read miss under a hit at the bank every cycle on the fill's way, first R beat after the last half | 20 cycles (the test's limit from the plan's fill stall rule) | 20 cycles | `make test` (`fill_stall_hits`) |
 | Flush by range under traffic: lines lost, left owned, written twice | 0 | 0, 0, 0 (15 owned lines written back or forwarded) | `make test` (`uc5_flush_traffic`) |
 | Protocol models, states explored without error | no error | 1,629,711, 866,677, 916,852 and 385,566 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
 | `make test` wall time, 8 cores | 10 minutes | 393 s (top-level and unit suites in parallel, 114 tests) | `make test` through `.ci/run` |
+
+`make formal` proves, in prove mode with abc pdr, that the FIFO matches a
+reference queue (depths 3 and 4), that the round-robin arbiter grants one
+requester at a time and a held request within three grants to others, that
+the link credit counters match reference counts and lose no returned credit
+(transmit widths 8 and 3, receive depths 16 and 3), and that the tracker
+index pickers match a bit scan (widths 64 and 8). All nine proofs pass in
+about 15 s. One wrong line planted in a copy of each block made its proof
+fail.
+
+`make mutants` plants each row of the mutant table, 30 deliberate test bugs
+across the seven units, in a copy of the RTL and runs the test named for it,
+at most three times as many cycles as the test takes on the product. MUTANT_SUMMARY
+
+`make coverage` rebuilds the top-level testbench with Verilator line and
+toggle coverage and runs every top-level test. On the RTL before the
+scheduler and write burst changes of this revision, with 77 tests, it hit
+1,418 of 1,422 line points (99.7%) and 78,573 of 81,262 toggle points
+(96.7%) in 2,774 s at two jobs. The four points not hit are the saturation
+of `ERR_COUNT`, an impossible state encoding in the snoop engine and two
+branches inside assertions. Toggle counts of nets that Verilator optimizes
+away are not seen, so the toggle figure is a lower bound. The tests added
+since (`race_snoop_write_load`, `race_snoop_offset_sweep`, `snoop_victim_banks`,
+`err_banks_lanes`, `nonalloc_chain_go_i`, `axi_lock`, `axi_long_burst`,
+`axi_wbuf_limit`, `axi_wburst_limit`, `ways_busy_banks`, `flush_retry_room`)
+were written against the points that only one test or one bank reached and
+against port fields that never toggled, and coverage has not been run again.
 
 `make synth` synthesized the whole design on this revision's RTL (ASAP7, slow
 corner, 2,604 ps, before placement, ideal clock). Each of the 19 unit copies
@@ -133,11 +166,15 @@ and `dv/unit/known_issues.txt`, so they are reported without failing CI.
 | The snoop bound for queued snoops holds with no margin | with all 32 slots in one bank the computed worst case is 40 cycles, and `race_snoop_queue_bank` measures exactly 40 on seed 1 |
 | `fill_stall_hits` passes with no margin | its worst miss takes 20 cycles against its own limit of 20, so one more cycle on the fill path fails it |
 | A write replay can wait on a stream of host write data | a chained write's replay is held while any write tracker of its bank has a half not yet written (so that its line load never delays a host half by more than a cycle); under unbroken write data into one bank it waits for the whole stream, with no stated bound and no test |
-| An urgent resend can wait behind a plain one | a parked tracker's urgent resend request can sit behind a plain request of the same bank at a port that is busy with other banks' urgent resends (found by reading, no test) |
 | Two halves for the same host half array position | when both data lanes carry halves of the same position, the wait of the second has no stated bound (found by reading, no test) |
 | A blocked bank can stall a port's other banks | once a port holds a deep backlog of requests refused by one bank (for example a bank whose trackers are all held), it stops accepting AR for every bank; the interface specification makes no promise either way (seen in `race_owned_replay_stream` before its load was kept off the busy bank) |
 | Reset recovery fails before placement | the synchronized reset drives 30,384 asynchronous reset pins through one cell, because synthesis inserts no buffers; their recovery checks fail by up to 181 ns (`make synth`) until a buffer tree is built at placement, which is not run here, so the design's reported WNS and TNS are these paths |
 | The worst register path has 82 ps of slack before placement | from the snoop engine's presented op through the bank pipeline, the tracker slice's address compare and the bank arbiter into the tracker scheduler's op register; the write replay hold added the grant to the scheduler's replay pick, and holding write replays while one is offered, not when it is granted, would take the grant off that path; likely to fail after placement |
-| Mutants are not in CI | the whole table (30 rows) last ran on the revision before the owned replay loads: 18 killed, 11 survived, one row gone (m030, its line rewritten), no wall-clock ends. Since then new tests were run against m008 and m041 (`trk fair`), m025 (`snp dup_hold`), m036 (`ways_free_first`) and m039 (`fill_stall_hits`) and kill them, and m014, m027 and m028 are killed by `err_rsp_cqid`, `reg_map` and `flush_range`, but the table still names the tests that miss them. m015 changes only an assertion's input and has no equivalence proof yet. m001 (a retry slot reserved one cycle too long) and m010 (the victim pull order) change only order or throughput and have neither a test nor a waiver. The table has not been run on this revision |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
-| Not built | `make coverage`, `make formal`, `make pnr`, gate-level simulation |
+| The bank queue's retry room is not proved | the checker of the promise that a refusal always finds a retry slot (`dv/formal/hwd_axi_bank_q.sby`) is clean in a bounded check of 12 cycles, but neither k-induction nor abc pdr closes (pdr still open at frame 13 after 15 minutes), so it is left out of `make formal`; `flush_retry_room` and the bank queue's own assertions cover it in simulation |
+| The H2D credit counter is proved at depth 16, not 32 | the proof at the product's depth of 32 passes but takes 64 s to over 240 s on a loaded machine, so `make formal` proves depths 16 and 3 |
+| A message in the cycle of its credit's return is not flagged | the H2D credit check accepts a message that arrives in the same cycle as the credit pulse that would have allowed it, so a host that sends one message too early by exactly one cycle raises no credit error (found by the credit proof) |
+| 32 snoops parked in one bank on trackers that finish two at a time | a GO and a last half can finish two trackers in one cycle, and for 32 parked snoops whose trackers finish that way the plan's budget of the last one comes to about 44 cycles against 40 (found by reading, no test; `race_bound_bubbles` and `race_snoop_write_load` measure at most 26) |
+| A plain completion can be displaced many times | an urgent completion displaces an offered op that is not granted, so a plain completion can be displaced by up to about 64 urgent completions in a row; no stated bound covers the plain completion (found by review) |
+| A second snoop to a victim entry before its WritePull | the victim table of the interface specification has no row for a snoop that arrives after an earlier snoop to the same victim entry was answered but before the WritePull, and no test sends one |
+| Not built | `make pnr`, gate-level simulation |
