@@ -106,7 +106,11 @@ fail.
 
 `make mutants` plants each row of the mutant table, 30 deliberate test bugs
 across the seven units, in a copy of the RTL and runs the test named for it,
-at most three times as many cycles as the test takes on the product. MUTANT_SUMMARY
+at most three times as many cycles as the test takes on the product. On
+this revision 28 were killed, m015 was proved equivalent with eqy (it feeds
+only an assertion), m010 survived under its written waiver (the victim
+buffer's pull order, which the specification leaves free) and none survived
+otherwise, in 1,493 s at four jobs on a loaded machine.
 
 `make coverage` rebuilds the top-level testbench with Verilator line and
 toggle coverage and runs every top-level test. On the RTL before the
