@@ -1085,13 +1085,16 @@
   int     race_stream_worst_round;
 
   // Bursts stay inside their own line, so that no burst of the load reaches
-  // bank 1, whose trackers the stream holds until the heads complete.
+  // bank 1, whose trackers the stream holds until the heads complete. One
+  // burst in ten is a write, because the stream's own writes already take
+  // 16 of the 32 write bursts a port holds, and the master stops at a write
+  // that AW refuses, so reads must fill the other banks' trackers.
   function automatic void race_port_load(int port, longint pool[$], int bursts);
     case (port)
       0: begin
         g_axi[0].u_axi.pool        = pool;
         g_axi[0].u_axi.max_out     = 96;
-        g_axi[0].u_axi.write_pct   = 30;
+        g_axi[0].u_axi.write_pct   = 10;
         g_axi[0].u_axi.rdcurr_pct  = 0;
         g_axi[0].u_axi.one_line    = 1'b1;
         g_axi[0].u_axi.rand_bursts = bursts;
@@ -1099,7 +1102,7 @@
       1: begin
         g_axi[1].u_axi.pool        = pool;
         g_axi[1].u_axi.max_out     = 96;
-        g_axi[1].u_axi.write_pct   = 30;
+        g_axi[1].u_axi.write_pct   = 10;
         g_axi[1].u_axi.rdcurr_pct  = 0;
         g_axi[1].u_axi.one_line    = 1'b1;
         g_axi[1].u_axi.rand_bursts = bursts;
@@ -1107,7 +1110,7 @@
       2: begin
         g_axi[2].u_axi.pool        = pool;
         g_axi[2].u_axi.max_out     = 96;
-        g_axi[2].u_axi.write_pct   = 30;
+        g_axi[2].u_axi.write_pct   = 10;
         g_axi[2].u_axi.rdcurr_pct  = 0;
         g_axi[2].u_axi.one_line    = 1'b1;
         g_axi[2].u_axi.rand_bursts = bursts;
@@ -1115,7 +1118,7 @@
       default: begin
         g_axi[3].u_axi.pool        = pool;
         g_axi[3].u_axi.max_out     = 96;
-        g_axi[3].u_axi.write_pct   = 30;
+        g_axi[3].u_axi.write_pct   = 10;
         g_axi[3].u_axi.rdcurr_pct  = 0;
         g_axi[3].u_axi.one_line    = 1'b1;
         g_axi[3].u_axi.rand_bursts = bursts;
