@@ -93,7 +93,7 @@ Targets are those of the requirements.
 | Read miss under a hit at the bank every cycle on the fill's way, first R beat after the last half | 20 cycles (the test's limit from the plan's fill stall rule) | 20 cycles | `make test` (`fill_stall_hits`) |
 | Flush by range under traffic: lines lost, left owned, written twice | 0 | 0, 0, 0 (15 owned lines written back or forwarded) | `make test` (`uc5_flush_traffic`) |
 | Protocol models, states explored without error | no error | 1,629,711, 866,677, 916,852 and 385,566 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
-| `make test` wall time, 8 cores | 10 minutes | 393 s (top-level and unit suites in parallel, 114 tests) | `make test` through `.ci/run` |
+| `make test` wall time, 8 cores | 10 minutes | 469 s (top-level and unit suites in parallel, 128 tests, on a loaded machine) | `make test` through `.ci/run` |
 
 `make formal` proves, in prove mode with abc pdr, that the FIFO matches a
 reference queue (depths 3 and 4), that the round-robin arbiter grants one
@@ -129,18 +129,23 @@ against port fields that never toggled, and coverage has not been run again.
 `make synth` synthesized the whole design on this revision's RTL (ASAP7, slow
 corner, 2,604 ps, before placement, ideal clock). Each of the 19 unit copies
 is synthesized once, the top with the units as black boxes, and OpenSTA
-times the linked netlist with input and output delays on every port. The
-run took 45 minutes of synthesis with five unit runs at a time and 36
-minutes of timing. The totals are 2,059,121 cells, 671,701 um2 and 268
-macros (140 fakeram7_256x256, 24 fakeregfile_128x64, 104 fakeregfile_64x64).
+times the linked netlist with input and output delays on every port. A unit
+netlist is reused while the sources it elaborates are unchanged. On the
+full run of the previous revision synthesis took 45 minutes with five unit
+runs at a time and timing 36 minutes. This revision's run resynthesized the
+eight port and tracker slice copies in 26 minutes with five unit runs at a
+time, reused the others, and wrote its complete timing report 15 minutes
+later.
+The totals are 2,061,362 cells, 671,673 um2 and 268 macros (140
+fakeram7_256x256, 24 fakeregfile_128x64, 104 fakeregfile_64x64).
 
 The table below gives the units, one row for each set of identical copies.
 
 | Unit | Copies | Cells each | Area each (um2) | Macros each |
 |---|---|---|---|---|
 | `hwd_data_array` | 4 | 130,968 | 105,554 | 32 fakeram7_256x256, 8 fakeregfile_64x64 |
-| `hwd_axi_port` | 4 | 164,785 to 168,478 | 25,994 to 26,235 | 16 fakeregfile_64x64 |
-| `hwd_trk_slice` | 4 | 84,516 to 84,761 | 9,916 to 9,934 | none |
+| `hwd_axi_port` | 4 | 164,463 to 168,971 | 25,935 to 26,244 | 16 fakeregfile_64x64 |
+| `hwd_trk_slice` | 4 | 84,912 to 85,226 | 9,931 to 9,958 | none |
 | `hwd_bank_pipe` | 4 | 30,121 to 31,202 | 13,646 to 13,711 | 3 fakeram7_256x256, 6 fakeregfile_128x64 |
 | `hwd_snoop_eng` | 1 | 247,962 | 29,399 | none |
 | `hwd_victim_buf` | 1 | 121,786 | 14,246 | none |
@@ -152,12 +157,14 @@ The worst slack of each path group is listed below.
 |---|---|---|
 | register to register | 0 | +82 ps |
 | input to register | 0 | +542 ps |
-| register to output | 0 | +808 ps |
-| recovery of asynchronous resets | 30,384 | -181 ns (see known issues) |
+| register to output | 0 | +778 ps |
+| recovery of asynchronous resets | 30,408 | -181 ns (see known issues) |
 
 The worst register path starts at the snoop engine's presented op and runs
 through the bank pipeline, the tracker slice's address compare and the bank
-arbiter into the tracker scheduler's op register.
+arbiter's grant into the load enable of the tracker scheduler's op register.
+Taking the grant off the scheduler's write replay pick left this path
+unchanged, because the grant still enables the op register.
 
 ## Known issues
 
@@ -172,8 +179,8 @@ and `dv/unit/known_issues.txt`, so they are reported without failing CI.
 | A write replay can wait on a stream of host write data | a chained write's replay is held while any write tracker of its bank has a half not yet written (so that its line load never delays a host half by more than a cycle); under unbroken write data into one bank it waits for the whole stream, with no stated bound and no test |
 | Two halves for the same host half array position | when both data lanes carry halves of the same position, the wait of the second has no stated bound (found by reading, no test) |
 | A blocked bank can stall a port's other banks | once a port holds a deep backlog of requests refused by one bank (for example a bank whose trackers are all held), it stops accepting AR for every bank; the interface specification makes no promise either way (seen in `race_owned_replay_stream` before its load was kept off the busy bank) |
-| Reset recovery fails before placement | the synchronized reset drives 30,384 asynchronous reset pins through one cell, because synthesis inserts no buffers; their recovery checks fail by up to 181 ns (`make synth`) until a buffer tree is built at placement, which is not run here, so the design's reported WNS and TNS are these paths |
-| The worst register path has 82 ps of slack before placement | from the snoop engine's presented op through the bank pipeline, the tracker slice's address compare and the bank arbiter into the tracker scheduler's op register; the write replay hold added the grant to the scheduler's replay pick, and holding write replays while one is offered, not when it is granted, would take the grant off that path; likely to fail after placement |
+| Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; their recovery checks fail by up to 181 ns on 30,408 pins (`make synth`) until a buffer tree is built at placement, which is not run here, so the design's reported WNS and TNS are these paths |
+| The worst register path has 82 ps of slack before placement | from the snoop engine's presented op through the bank pipeline, the tracker slice's address compare and the bank arbiter's grant into the load enable of the tracker scheduler's op register (`make synth`); write replays are held on the offered op rather than its grant, which took the grant off the replay pick but left this path unchanged, because the grant still enables the op register; likely to fail after placement, and a register between the arbiter's grant and the op register's enable (or an op register that loads from a second, always-loading stage) would be the next remedy |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
 | The bank queue's retry room is not proved | the checker of the promise that a refusal always finds a retry slot (`dv/formal/hwd_axi_bank_q.sby`) is clean in a bounded check of 12 cycles, but neither k-induction nor abc pdr closes (pdr still open at frame 13 after 15 minutes), so it is left out of `make formal`; `flush_retry_room` and the bank queue's own assertions cover it in simulation |
 | The H2D credit counter is proved at depth 16, not 32 | the proof at the product's depth of 32 passes but takes 64 s to over 240 s on a loaded machine, so `make formal` proves depths 16 and 3 |
