@@ -406,10 +406,9 @@ prove() {
 # Baseline and mutants
 # =============================================================================
 
-tbs=$(echo "$rows" | awk -F'\t' -v p=" ${!proved[*]} " '!index(p, " " $1 " ")' |
-  cut -f7 | cut -d: -f1 | sort -u)
 tests=$(echo "$rows" | awk -F'\t' -v p=" ${!proved[*]} " '!index(p, " " $1 " ")' |
   cut -f7 | sort -u)
+tbs=$(echo "$tests" | cut -d: -f1 | sort -u)
 mkdir -p "$base"
 rm -f "$base"/*.built "$base"/*.result
 
