@@ -5,13 +5,43 @@
 package hwd_pkg;
 
   // ===========================================================================
+  // Size configuration
+  // ===========================================================================
+
+  // HWD_SMALL shrinks every array and queue that does not set a line, port or
+  // message width, for block proofs and quick layout runs.
+`ifdef HWD_SMALL
+  localparam int unsigned NumSets      = 4;
+  localparam int unsigned NumWays      = 4;
+  localparam int unsigned TrkPerBank   = 4;
+  localparam int unsigned NumVictims   = 4;
+  localparam int unsigned NumSnpSlots  = 4;
+  localparam int unsigned RdBufLines   = 8;
+  localparam int unsigned WrBufLines   = 8;
+  localparam int unsigned CommitDepth  = 4;
+  localparam int unsigned H2dReqDepth  = 8;
+  localparam int unsigned H2dRspDepth  = 8;
+  localparam int unsigned H2dLaneDepth = 8;
+`else
+  localparam int unsigned NumSets      = 256;
+  localparam int unsigned NumWays      = 16;
+  localparam int unsigned TrkPerBank   = 64;
+  localparam int unsigned NumVictims   = 16;
+  localparam int unsigned NumSnpSlots  = 32;
+  localparam int unsigned RdBufLines   = 64;
+  localparam int unsigned WrBufLines   = 64;
+  localparam int unsigned CommitDepth  = 16;
+  localparam int unsigned H2dReqDepth  = 32;
+  localparam int unsigned H2dRspDepth  = 32;
+  localparam int unsigned H2dLaneDepth = 32;
+`endif
+
+  // ===========================================================================
   // Geometry
   // ===========================================================================
 
   localparam int unsigned NumPorts     = 4;
   localparam int unsigned NumBanks     = 4;
-  localparam int unsigned NumSets      = 256;
-  localparam int unsigned NumWays      = 16;
   localparam int unsigned NumDataLanes = 2;
 
   localparam int unsigned AddrW     = 52;
@@ -33,36 +63,31 @@ package hwd_pkg;
   // Trackers, snoop slots, victim buffer, port buffers
   // ===========================================================================
 
-  localparam int unsigned TrkPerBank   = 64;
   localparam int unsigned TrkIdxW      = $clog2(TrkPerBank);
   localparam int unsigned NumTrk       = NumBanks * TrkPerBank;
-  localparam int unsigned NumVictims   = 16;
   localparam int unsigned VicIdxW      = $clog2(NumVictims);
-  localparam int unsigned VicCqidBase  = NumTrk;
   localparam int unsigned CqidW        = 9;
-  localparam int unsigned NumSnpSlots  = 32;
+
+  // The H2D routing tells victim CQIDs by their top bit, so the victims start
+  // there in every size configuration.
+  localparam int unsigned VicCqidBase  = 1 << (CqidW - 1);
+
   localparam int unsigned SnpSlotW     = $clog2(NumSnpSlots);
   localparam int unsigned SnpDataLines = NumSnpSlots;
   localparam int unsigned SnpDataIdxW  = $clog2(SnpDataLines);
   localparam int unsigned SnpBacklog   = 8;
   localparam int unsigned UqidW        = 12;
 
-  localparam int unsigned RdBufLines = 64;
-  localparam int unsigned WrBufLines = 64;
-  localparam int unsigned BufIdxW    = 6;
+  localparam int unsigned BufIdxW    = $clog2((RdBufLines > WrBufLines) ? RdBufLines : WrBufLines);
   localparam int unsigned RetryDepth = 4;
   localparam int unsigned LandDepth  = 2;
-  localparam int unsigned CommitDepth = 16;
-  localparam int unsigned CommitIdxW  = $clog2(CommitDepth);
+  localparam int unsigned CommitIdxW = $clog2(CommitDepth);
 
   // ===========================================================================
   // Channel FIFOs and link credits
   // ===========================================================================
 
-  localparam int unsigned H2dReqDepth  = 32;
-  localparam int unsigned H2dRspDepth  = 32;
-  localparam int unsigned H2dLaneDepth = 32;
-  localparam int unsigned CreditW      = 8;
+  localparam int unsigned CreditW = 8;
 
   // ===========================================================================
   // AXI4
