@@ -284,6 +284,48 @@ H2D Response FIFO               32          ``hwd_fifo``
 H2D Data FIFO                   2 x 32      ``hwd_fifo`` per lane
 ==============================  ==========  =================================
 
+Size Configuration
+==================
+
+The product sizes above are the default. Defining ``HWD_SMALL`` when the
+sources are read selects a small configuration of the same RTL for block
+proofs and quick layout runs. It shrinks the counts of trackers, slots,
+entries, sets, ways and buffer lines and keeps every line, port and message
+width, so the top-level ports are the same in both builds. The sizes are
+listed below.
+
+===============================  ==========  =======
+Parameter                        Product     Small
+===============================  ==========  =======
+``NumSets``, sets per bank       256         4
+``NumWays``                      16          4
+``TrkPerBank``                   64          4
+``NumSnpSlots``, snoop lines     32          4
+``NumVictims``                   16          4
+``RdBufLines``                   64          8
+``WrBufLines``                   64          8
+``CommitDepth``                  16          4
+``H2dReqDepth``                  32          8
+``H2dRspDepth``                  32          8
+``H2dLaneDepth``                 32          8
+===============================  ==========  =======
+
+Index widths follow the counts. The CQID stays 9 bits wide, and victim
+entries take the CQIDs from 256 up in both builds, because the H2D routing
+tells them from tracker CQIDs by the top bit. A tracker CQID is the bank
+number above the tracker index, so in the small build trackers use CQIDs 0
+to 15.
+
+In the small build every tag, state, data, host half and port buffer array
+holds at most 4,096 bits and is built from flops by its wrapper. Only the
+two H2D Data lanes keep their 64-row register file macros, which the lane
+uses for any depth up to 64.
+
+Tests that fill sets, ways, trackers, snoop slots or buffers by count were
+written for the product sizes, and several of them name set numbers above 3,
+so only the tests that do not depend on a count are expected to pass in the
+small build.
+
 Internal Boundaries
 ===================
 
