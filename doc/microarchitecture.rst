@@ -184,11 +184,11 @@ Host half array
 
 The H2D Data halves of a write tracker (RdOwn) are written into the bank's
 host half array at the tracker's index, not into the data macros. Halves of
-read trackers go to the data macros as before. The two lanes can write both
-halves of a line in one cycle, and two halves of the same position wait one
-cycle in the fill queue. A half counts as written, for the slice and for the
-resend request, only when the fill queue's done pulse for it arrives, which
-is the cycle after the half is written into the array.
+read trackers go to the data macros as before. Both kinds reach the array
+through the bank's fill queue (see the section on the fill queue). A half
+counts as written, for the slice and for the resend request, only when the
+fill queue's done pulse for it arrives, which is the cycle after the half is
+written into the array.
 
 A chained write that replays on a line in E or M gets no halves from the
 host. Its replay reads the way at T2 instead, like a read hit, with the host
@@ -214,7 +214,8 @@ line write (``DataWrite``) with no read of the macros and no merge bubble.
 This holds for every write completion. A completion with all 64 byte enables
 (RdOwnNoData, or a full line that replayed on E or M) ignores the array.
 
-The array's ports are used as listed below.
+The array has one 1R1W regfile per half of the line. Its ports are used as
+listed below.
 
 =====================  =========================================  ========
 Port                   User                                       Cycle
@@ -224,24 +225,57 @@ write, both halves     load of a write that replayed on E or M    D2
 read                   write completion                           T1
 =====================  =========================================  ========
 
-The load takes both write ports for one cycle and goes ahead of the lanes, so
+A load takes both write ports for one cycle and goes ahead of the lanes, so
 a host half that wants a port in that cycle waits one cycle in the fill
-queue. Loads are kept rare by two rules of the slice, which apply to every
-chained write replay because the outcome is known only at T2.
+queue.
 
-* A write replay is not offered while any write tracker of the bank has a
-  half taken from H2D Data and not yet counted as written.
-* A write replay is not picked while a write replay is offered, nor in the
-  two cycles after one is granted, so it is offered no earlier than four
-  cycles after the previous grant and loads are at least four cycles apart.
+The load needs no forward. The completion reads the entry at its T1, at least
+five cycles after the load, because the replay result, the resend request,
+the port's read of the line, the commit line load and the op register lie
+between. Assertions check that no completion reads an entry whose load is
+still in D1 or D2 or whose halves have not both been written or loaded since
+it was last read, and that the completion of every write that replayed on E
+or M finds its entry loaded.
 
-A write replay already offered when host halves arrive can still be granted
-and load, so a host half waits at most one cycle for a load, and while host
-halves keep arriving only that replay can load. Loads therefore cause no fill
-stall. The rules only hold back the replay candidates, so they never hold the
-op register and never delay a completion or a snoop.
+Write replay loads
+------------------
 
-The second rule looks at the offered op, not at its grant (``op_ready``),
+Every chained write replay is treated as a possible load, because whether
+it finds the line in E or M is known only at T2. The slice applies the
+rules below to write replays only. Read replays and every other op are
+never held by them.
+
+* Spacing. A write replay is not picked while a write replay is offered,
+  nor in the two cycles after one is granted. It is therefore offered no
+  earlier than four cycles after the previous grant, and loads are at least
+  four cycles apart.
+* Host hold. A write replay is not picked while any write tracker of the
+  bank has a half taken from H2D Data and not yet counted as written,
+  unless the hold has run out.
+* Hold limit. The slice counts the cycles in which a write tracker waits to
+  replay, no write replay is offered, and host halves or the spacing hold it.
+  After 16 such cycles the host hold runs out, and write replays are picked
+  again whatever the host halves. The count restarts when a write replay is
+  offered or no write tracker waits to replay.
+
+Bound W1, the write replay hold, follows from the limit. It is measured
+from the first cycle in which a write tracker waiting to replay (state
+``TrkReplay``, not in the op register) is left out of the slice's pick with
+no write replay offered, to the first cycle in which it is in the pick
+again. It is at most 16 cycles. A tracker in the pick is then chosen after
+the slice's completions, in round-robin order with the other replays, which
+the bound does not cover.
+
+The host hold keeps loads away from host halves in the usual case. A write
+replay already offered when host halves arrive can still be granted and
+load, and a replay whose hold ran out loads while halves wait. Either way
+the load delays a host half at the head of its lane by one cycle, which
+bound F1 below allows for, and no host half waits long enough to cause a
+fill stall. While host halves keep the hold up, a write replay runs out its
+limit at most once after each grant, so loads then take at most one write
+cycle of the lanes in 18.
+
+Spacing and hold look at the offered op, not at its grant (``op_ready``),
 because the grant arrives late in the cycle, from the snoop presented to the
 bank through the slice's address compare and the bank arbiter. The grant
 therefore enters only the op register's load enable and the start of the
@@ -253,13 +287,48 @@ replay), and an offered write replay is then the one just granted, so both
 rules pick the same replays in the same cycles and the rule on the offered
 op costs no replay throughput.
 
-The load needs no forward. The completion reads the entry at its T1, at least
-five cycles after the load, because the replay result, the resend request,
-the port's read of the line, the commit line load and the op register lie
-between. Assertions check that no completion reads an entry whose load is
-still in D1 or D2 or whose halves have not both been written or loaded since
-it was last read, that the completion of every write that replayed on E or M
-finds its entry loaded, and that loads are at least four cycles apart.
+Assertions check that write replays are granted at least four cycles apart
+and that a waiting write replay is left out of the pick for no more than 16
+cycles in a row while no write replay is offered.
+
+Fill queue
+----------
+
+Each bank has a fill queue of two lanes, one per H2D Data lane, each a FIFO
+of 4 halves. A lane writes its head half in the cycle the head's target is
+free. The targets are listed below.
+
+=============  ==========================  ===================================
+Half           Target                      Busy when
+=============  ==========================  ===================================
+read tracker   data macro of its way and   a pipeline op or a merge write-back
+               half                        uses the way
+write tracker  host half array regfile     a write replay loads the array
+               of its half
+=============  ==========================  ===================================
+
+Each lane keeps the age of its head, the number of cycles it has waited. When
+both heads are free and name the same target (the same macro, or the same
+half of the host half array), the older head is written and the other
+waits. On equal ages lane 0 goes first. The loser is then older than the
+next head of the other lane, so it goes first in the following cycle. Two host
+halves of different positions are written in the same cycle.
+
+Bound F1, the host half wait, is measured from the first cycle in which a
+host half is the head of its lane to the cycle in which it is written into
+the host half array. It is at most 2 cycles: one for a half of the other lane
+with the same position and one for a load, since loads are at least four
+cycles apart. When both lanes carry a stream of host halves of the same
+position, the two lanes write one half per cycle between them, each lane one
+half every two cycles, and each head waits one cycle. The wait upstream of
+the queue then grows, held by the lanes' ready, and the H2D Data FIFOs and
+their credits absorb it.
+
+When the oldest head of the bank has waited 4 cycles the queue asks the
+pipeline for a bubble at A (see the section on interlocks and forwards).
+Only a half waiting on a macro can reach that age, because bound F1 keeps a
+host half's wait at 2. Assertions check bound F1 on each lane and that no
+host half is written in the cycle of a load.
 
 
 Buffers
