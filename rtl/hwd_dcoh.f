@@ -19,6 +19,7 @@ ${HWD_ROOT}/rtl/pipe/hwd_pipe_pkg.sv
 ${HWD_ROOT}/rtl/pipe/hwd_bank_arb.sv
 ${HWD_ROOT}/rtl/pipe/hwd_bank_tags.sv
 ${HWD_ROOT}/rtl/pipe/hwd_bank_decide.sv
+${HWD_ROOT}/rtl/pipe/hwd_bank_answer.sv
 ${HWD_ROOT}/rtl/pipe/hwd_bank_pipe.sv
 ${HWD_ROOT}/rtl/data/hwd_fill_queue.sv
 ${HWD_ROOT}/rtl/data/hwd_data_array.sv

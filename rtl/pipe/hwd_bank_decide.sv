@@ -13,24 +13,16 @@ module hwd_bank_decide
 
   // stage T2
   input  logic                         t2_valid_i,
+  // the landing credit is returned by the answers
+  // verilator lint_off UNUSEDSIGNAL
   input  pipe_op_t                     t2_op_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  pipe_wdata_t                  t2_wdata_i,
   input  logic                         t2_kill_i,
   input  t2_view_t                     view_i,
 
-  // port answers
-  output logic        [NumPorts-1:0]   ack_valid_o,
-  output bank_ack_t                    ack_o,
-  output logic        [NumPorts-1:0]   done_valid_o,
-  output bank_done_t                   done_o,
-  output logic                         retry_kick_o,
-  output logic                         credit_ret_valid_o,
-  output port_t                        credit_ret_port_o,
-  output logic                         refuse_valid_o,
-
-  // snoop result
-  output logic                         snp_result_valid_o,
-  output snp_result_t                  snp_result_o,
+  // outcome for the port and snoop answers
+  output t2_outcome_t                  outcome_o,
 
   // tracker slice
   input  logic                         trk_free_valid_i,
@@ -57,11 +49,11 @@ module hwd_bank_decide
   output vb_alloc_t                    vb_alloc_o,
   output logic                         vb_snoop_valid_o,
   output vb_snoop_t                    vb_snoop_o,
-  input  logic                         vb_release_valid_i,
 
   // flush
   input  logic                         flush_active_i,
   input  logic                         flush_all_i,
+  input  logic                         flush_new_i,
   output logic                         flush_result_valid_o,
   output flush_result_t                flush_result_o,
 
@@ -86,7 +78,6 @@ module hwd_bank_decide
   logic               hit_busy;
   trk_idx_t           head;
   mesi_e              own_mesi;
-  logic               flush_new;
 
   assign set = addr_set(t2_op_i.addr);
 
@@ -192,7 +183,7 @@ module hwd_bank_decide
 
   // The range flag was taken in T1, so every request is refused in the first
   // cycle of a flush.
-  assign in_flush = flush_active_i && (flush_all_i || view_i.op_inrange || flush_new);
+  assign in_flush = flush_active_i && (flush_all_i || view_i.op_inrange || flush_new_i);
 
   assign read_opcode = t2_op_i.own ? D2hRdOwn : D2hRdShared;
 
@@ -510,32 +501,19 @@ module hwd_bank_decide
   // T2 outputs
   // ===========================================================================
 
-  logic is_port;
-
-  assign is_port = t2_valid_i && (t2_op_i.kind == OpPort);
-
-  always_comb begin
-    ack_valid_o = '0;
-    if (is_port) begin
-      ack_valid_o[t2_op_i.port] = 1'b1;
-    end
-  end
-
-  assign ack_o = '{write: t2_op_i.write, refused: refuse, buf_idx: t2_op_i.buf_idx};
-
-  assign refuse_valid_o     = is_port && refuse;
-  assign credit_ret_valid_o = t2_valid_i && t2_op_i.credit && !line_out;
-  assign credit_ret_port_o  = t2_op_i.port;
-
-  assign snp_result_valid_o = t2_valid_i && ((t2_op_i.kind == OpSnoop) || snp_answer);
-  assign snp_result_o = '{
-    slot:        snp_answer ? trk_status_i.snp_slot : t2_op_i.slot,
-    park:        snp_park,
-    trk:         snp_answer ? t2_op_i.trk : head,
-    rsp:         snp_rsp,
-    data:        snp_data,
-    from_victim: snp_victim,
-    vic_idx:     view_i.vb.idx
+  assign outcome_o = '{
+    refuse:     refuse,
+    line_out:   line_out,
+    done:       done,
+    done_err:   done_err,
+    busy_freed: busy_freed,
+    snp_valid:  t2_valid_i && ((t2_op_i.kind == OpSnoop) || snp_answer),
+    snp_answer: snp_answer,
+    snp_park:   snp_park,
+    snp_rsp:    snp_rsp,
+    snp_data:   snp_data,
+    snp_victim: snp_victim,
+    head:       head
   };
 
   assign trk_park_o   = '{idx: head, slot: t2_op_i.slot, opcode: t2_op_i.snp_op};
@@ -554,87 +532,9 @@ module hwd_bank_decide
     t2_vic_o.state = vb_alloc_o.state;
   end
 
-  // ===========================================================================
-  // D1 and D2 bookkeeping
-  // ===========================================================================
-
-  logic       done_d1_q;
-  logic       done_d2_q;
-  bank_done_t done_d1_data_q;
-  port_t      done_d1_port_q;
-  port_t      done_d2_port_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_d1_q <= 1'b0;
-      done_d2_q <= 1'b0;
-    end else begin
-      done_d1_q <= done;
-      done_d2_q <= done_d1_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (done) begin
-      done_d1_data_q <= '{write: t2_op_i.write, err: done_err, buf_idx: t2_op_i.buf_idx};
-      done_d1_port_q <= t2_op_i.port;
-    end
-    if (done_d1_q) begin
-      done_o         <= done_d1_data_q;
-      done_d2_port_q <= done_d1_port_q;
-    end
-  end
-
   // the macros register the op at the T2/D1 edge
   assign data_op_valid_o = data_op_valid;
   assign data_op_o       = data_op;
-
-  always_comb begin
-    done_valid_o = '0;
-    if (done_d2_q) begin
-      done_valid_o[done_d2_port_q] = 1'b1;
-    end
-  end
-
-  // ===========================================================================
-  // Retry kick
-  // ===========================================================================
-
-  // The kick is held for two cycles so that a request refused in the cycle
-  // after a release still sees one.
-  logic kick_event;
-  logic kick_event_q;
-  logic kick_q;
-  logic flush_active_q;
-  logic want_wait_q;
-
-  // A request refused while the free entries were offered to other banks
-  // sees no release when every entry waits on its pull. The entry that the
-  // buffer then holds for this bank kicks the retry instead.
-  assign kick_event = retire_valid_o || busy_freed || vb_release_valid_i
-                      || (flush_active_q && !flush_active_i)
-                      || (want_wait_q && vb_free_valid_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kick_event_q   <= 1'b0;
-      kick_q         <= 1'b0;
-      flush_active_q <= 1'b0;
-      want_wait_q    <= 1'b0;
-    end else begin
-      kick_event_q   <= kick_event;
-      kick_q         <= kick_event || kick_event_q;
-      flush_active_q <= flush_active_i;
-      if (vb_want_o) begin
-        want_wait_q <= 1'b1;
-      end else if (vb_free_valid_i) begin
-        want_wait_q <= 1'b0;
-      end
-    end
-  end
-
-  assign flush_new    = !flush_active_q;
-  assign retry_kick_o = kick_q;
 
   // ===========================================================================
   // Assertions
@@ -706,10 +606,10 @@ module hwd_bank_decide
               t2_valid_i && data_op_valid && (data_op.op == DataMerge) |-> t2_op_i.may_merge,
               clk_i, rst_ni)
   `HWD_ASSERT(a_forward_has_line,
-              snp_result_valid_o && snp_result_o.data && !snp_result_o.from_victim
+              outcome_o.snp_valid && snp_data && !snp_victim
               |-> data_op_valid && (data_op.dst == DstSnoop), clk_i, rst_ni)
   `HWD_ASSERT(a_answer_line_to_slot,
-              snp_answer && snp_data |-> data_op.sdb_idx == sdb_idx_t'(snp_result_o.slot),
+              snp_answer && snp_data |-> data_op.sdb_idx == sdb_idx_t'(trk_status_i.snp_slot),
               clk_i, rst_ni)
   `HWD_ASSERT(a_write_predicted,
               t2_valid_i && data_op_valid && (data_op.op != DataRead) |-> t2_op_i.may_write,
@@ -717,8 +617,6 @@ module hwd_bank_decide
   `HWD_ASSERT(a_merge_predicted,
               t2_valid_i && data_op_valid && (data_op.op == DataMerge) |-> !t2_op_i.full,
               clk_i, rst_ni)
-  `HWD_ASSERT_ONEHOT0(a_ack_onehot, ack_valid_o, clk_i, rst_ni)
-  `HWD_ASSERT_ONEHOT0(a_done_onehot, done_valid_o, clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_data_op_known, data_op_valid_o, clk_i, rst_ni)
   // a line sits in one valid way of its set at most
   function automatic logic row_unique(tag_row_t tags, logic [NumWays-1:0] valid);

@@ -243,6 +243,9 @@ module hwd_bank_pipe
   // Stage T2
   // ===========================================================================
 
+  t2_outcome_t t2_outcome;
+  logic        flush_new;
+
   hwd_bank_decide #(
     .BankId (BankId)
   ) u_decide (
@@ -253,16 +256,7 @@ module hwd_bank_pipe
     .t2_wdata_i           (t2_wdata_q),
     .t2_kill_i            (t2_kill_q),
     .view_i               (t2_view),
-    .ack_valid_o          (ack_valid_o),
-    .ack_o                (ack_o),
-    .done_valid_o         (done_valid_o),
-    .done_o               (done_o),
-    .retry_kick_o         (retry_kick_o),
-    .credit_ret_valid_o   (credit_ret_valid),
-    .credit_ret_port_o    (credit_ret_port),
-    .refuse_valid_o       (refuse),
-    .snp_result_valid_o   (snp_result_valid_o),
-    .snp_result_o         (snp_result_o),
+    .outcome_o            (t2_outcome),
     .trk_free_valid_i     (trk_free_valid_i),
     .trk_free_idx_i       (trk_free_idx_i),
     .trk_alloc_valid_o    (trk_alloc_valid_o),
@@ -283,14 +277,40 @@ module hwd_bank_pipe
     .vb_alloc_o           (vb_alloc_o),
     .vb_snoop_valid_o     (vb_snoop_valid_o),
     .vb_snoop_o           (vb_snoop_o),
-    .vb_release_valid_i   (vb_release_valid_i),
     .flush_active_i       (flush_i.active),
     .flush_all_i          (flush_i.all),
+    .flush_new_i          (flush_new),
     .flush_result_valid_o (flush_result_valid_o),
     .flush_result_o       (flush_result_o),
     .t2_tag_o             (t2_tag),
     .t2_state_o           (t2_state),
     .t2_vic_o             (t2_vic)
+  );
+
+  hwd_bank_answer u_answer (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .t2_valid_i         (t2_valid_q),
+    .t2_op_i            (t2_op_q),
+    .outcome_i          (t2_outcome),
+    .park_slot_i        (trk_status_i.snp_slot),
+    .vic_idx_i          (t2_view.vb.idx),
+    .retire_valid_i     (retire_valid_o),
+    .ack_valid_o        (ack_valid_o),
+    .ack_o              (ack_o),
+    .done_valid_o       (done_valid_o),
+    .done_o             (done_o),
+    .retry_kick_o       (retry_kick_o),
+    .credit_ret_valid_o (credit_ret_valid),
+    .credit_ret_port_o  (credit_ret_port),
+    .refuse_valid_o     (refuse),
+    .snp_result_valid_o (snp_result_valid_o),
+    .snp_result_o       (snp_result_o),
+    .vb_free_valid_i    (vb_free_valid_i),
+    .vb_want_i          (vb_want_o),
+    .vb_release_valid_i (vb_release_valid_i),
+    .flush_active_i     (flush_i.active),
+    .flush_new_o        (flush_new)
   );
 
   // ===========================================================================

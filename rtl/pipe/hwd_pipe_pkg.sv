@@ -119,6 +119,22 @@ package hwd_pipe_pkg;
     vb_search_t         vb;
   } t2_view_t;
 
+  // T2 decision taken up by the port and snoop answers
+  typedef struct packed {
+    logic        refuse;
+    logic        line_out;
+    logic        done;
+    logic        done_err;
+    logic        busy_freed;
+    logic        snp_valid;
+    logic        snp_answer;
+    logic        snp_park;
+    d2h_rsp_op_e snp_rsp;
+    logic        snp_data;
+    logic        snp_victim;
+    trk_idx_t    head;
+  } t2_outcome_t;
+
   // ===========================================================================
   // Snoop table
   // ===========================================================================
