@@ -35,6 +35,10 @@ module hwd_fill_queue
   localparam logic [AgeW-1:0] AgeMax  = '1;
   localparam logic [AgeW-1:0] AgeStall = AgeW'(StallWait);
 
+  // cycles a host half may wait at the head, one for the other lane and
+  // one for a line load
+  localparam logic [AgeW-1:0] HostWaitMax = AgeW'(2);
+
   logic       [NumDataLanes-1:0]             head_valid;
   fill_half_t [NumDataLanes-1:0]             head;
   logic       [NumDataLanes-1:0]             head_free;
@@ -69,6 +73,8 @@ module hwd_fill_queue
 
     `HWD_ASSERT_STABLE(a_fill_in_held, fill_valid_i[l], fill_ready_o[l], fill_i[l], clk_i, rst_ni)
     `HWD_ASSERT(a_fill_count, count <= CountW'(Depth), clk_i, rst_ni)
+    `HWD_ASSERT(a_host_head_wait, head_valid[l] && head[l].write && !write[l] |->
+                age_q[l] < HostWaitMax, clk_i, rst_ni)
   end
 
   // ===========================================================================

@@ -118,24 +118,38 @@ module hwd_trk_sched
   // A write replay that finds its line in E or M loads the line into the
   // host half array ahead of the H2D Data lanes. Such replays are held back
   // while host halves wait to be written, while one is offered and for two
-  // cycles after one is granted, so a host half never waits more than one
-  // cycle for a load.
+  // cycles after one is granted, so a load seldom meets a host half and
+  // never delays one by more than a cycle.
   // The hold looks at the offered replay rather than its grant, so that
   // op_ready_i, which arrives late from the bank arbiter, never reaches the
   // pick. A replay is loaded only when the register is empty or granted, and
   // an offered write replay is then the granted one, so the picks are the
   // same. A displacement loads only an urgent completion.
-  logic       write_replay_fire;
-  logic       write_replay_offered;
-  logic [1:0] load_gap_q;
+  localparam int unsigned HostHoldCycles = 16;
+  localparam int unsigned HostHoldW      = $clog2(HostHoldCycles + 1);
 
+  logic                  write_replay_fire;
+  logic                  write_replay_offered;
+  logic [1:0]            load_gap_q;
+  logic [TrkPerBank-1:0] host_open;
+  logic [TrkPerBank-1:0] write_replay_ready;
+  logic                  host_hold_out;
+  logic [HostHoldW-1:0]  host_hold_q;
+
+  // An unbroken stream of host halves would hold write replays for good, so
+  // the host hold runs out after HostHoldCycles cycles of waiting. host_wait
+  // counts only the halves that still hold replays.
   for (genvar i = 0; i < TrkPerBank; i++) begin : g_host_wait
-    assign host_wait[i] = rec_i[i].write && ((ctl_i[i].seen & ~ctl_i[i].wr) != 2'b00);
+    assign host_open[i]          = rec_i[i].write && ((ctl_i[i].seen & ~ctl_i[i].wr) != 2'b00);
+    assign host_wait[i]          = host_open[i] && !host_hold_out;
+    assign write_replay_ready[i] = (ctl_i[i].state == TrkReplay) && rec_i[i].write &&
+                                   !(op_valid_q && (op_q.idx == trk_idx_t'(i)));
   end
 
   assign write_replay_offered = op_valid_q && (op_q.kind == TrkOpReplay) && op_q.write;
   assign write_replay_fire    = write_replay_offered && op_ready_i;
   assign load_hold            = (|host_wait) || (load_gap_q != '0) || write_replay_offered;
+  assign host_hold_out        = (host_hold_q == HostHoldW'(HostHoldCycles));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,6 +160,40 @@ module hwd_trk_sched
       load_gap_q <= load_gap_q - 1'b1;
     end
   end
+
+  // held cycles of a waiting write replay, restarted by an offer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_hold_q <= '0;
+    end else if (write_replay_offered || !(|write_replay_ready)) begin
+      host_hold_q <= '0;
+    end else if (((|host_open) || (load_gap_q != '0)) && !host_hold_out) begin
+      host_hold_q <= host_hold_q + 1'b1;
+    end
+  end
+
+  // longest run of a waiting write replay left out of the pick
+  logic                 write_replay_left_out;
+  logic [HostHoldW-1:0] left_out_run_q;
+
+  assign write_replay_left_out = !write_replay_offered && |(write_replay_ready & ~replay_vec);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_out_run_q <= '0;
+    end else if (!write_replay_left_out) begin
+      left_out_run_q <= '0;
+    end else if (left_out_run_q != '1) begin
+      left_out_run_q <= left_out_run_q + 1'b1;
+    end
+  end
+
+  `HWD_ASSERT(a_sched_write_replay_hold_bound,
+              write_replay_left_out |-> left_out_run_q < HostHoldW'(HostHoldCycles),
+              clk_i, rst_ni)
+  `HWD_COVER(c_sched_write_replay_hold_out, host_hold_out && (|host_open) &&
+             (|(replay_vec & write_replay_ready)),
+             clk_i, rst_ni)
 
   // ===========================================================================
   // Free entry
