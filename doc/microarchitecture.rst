@@ -320,14 +320,26 @@ the host half array. It is at most 2 cycles: one for a half of the other lane
 with the same position and one for a load, since loads are at least four
 cycles apart. When both lanes carry a stream of host halves of the same
 position, the two lanes write one half per cycle between them, each lane one
-half every two cycles, and each head waits one cycle. The wait upstream of
-the queue then grows, held by the lanes' ready, and the H2D Data FIFOs and
-their credits absorb it.
+half every two cycles, and each head waits one cycle.
 
-When the oldest head of the bank has waited 4 cycles the queue asks the
-pipeline for a bubble at A (see the section on interlocks and forwards).
-Only a half waiting on a macro can reach that age, because bound F1 keeps a
-host half's wait at 2. Assertions check bound F1 on each lane and that no
+Because a lane is in order, a host half also waits for the halves ahead of
+it. In a lane that holds only host halves, each half ahead takes at most 3
+cycles at the head, so a host half is written at most 11 cycles after its
+first cycle in the queue (3 halves ahead and its own wait of 2). A read half
+ahead of it can hold the lane longer, for as long as its macro stays busy.
+
+A lane that writes one half every two cycles fills and drops its ready.
+Each H2D Data lane is a single FIFO for all four banks, so the halves of
+other banks queued behind it wait as well. Neither this wait nor the wait
+behind a read half is counted by bound F1 or by the snoop budgets.
+
+The queue asks the pipeline for a bubble at A (see the section on
+interlocks and forwards) in every cycle after a head of the bank has waited
+4 cycles, until that head is written. The bubble frees the head's macro at
+T2 two cycles later, so a single waiting head takes up to three bubbles in a
+row, and two heads that name the same macro take more. Only a half waiting
+on a macro can reach that age, because bound F1 keeps a host half's wait at
+2. Assertions check bound F1 on each lane and that no
 host half is written in the cycle of a load.
 
 
