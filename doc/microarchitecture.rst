@@ -147,6 +147,16 @@ decision therefore uses the release pulses of the T1 and T2 cycles, and a
 request whose entry has gone is issued at once instead of waiting on an entry
 that no longer exists.
 
+Decide stage
+------------
+
+Stage T2 is built from two modules. ``hwd_bank_decide`` takes the decision
+from the T1 view: the hit, victim and flush ways, the tracker, victim buffer
+and snoop handshakes, the state row and tag writes and the data op. It
+passes the outcome (``t2_outcome_t``) to ``hwd_bank_answer``, which gives the
+ports their acks and landing credits at T2 and their done pulses at D2,
+sends the snoop result to the engine and raises the retry kick.
+
 Arrays and Macros
 =================
 
