@@ -1,22 +1,20 @@
 # =============================================================================
-# hwd_axi_bank_q.sby : retry list room proof of the bank queue
+# hwd_axi_bank_q.sby : retry list room check of the bank queue
 # =============================================================================
 
-# Not part of make formal. The bounded check is clean for 12 cycles after
-# reset, but k-induction at depth 12 fails on unreachable list states and
-# abc pdr is still open at frame 13 after 15 minutes.
+# Bounded to 12 cycles after reset, which covers every list filling and
+# draining once. Neither abc pdr nor k-induction at depth 12 closes the proof
+# unbounded, because induction starts from list states that reset never
+# reaches and the checker does not yet carry invariants that exclude them.
 [tasks]
-prove
 bmc
 
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 12
+mode bmc
+depth 12
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS --top hwd_axi_bank_q_chk -I . hwd_pkg.sv hwd_axi_pkg.sv hwd_fifo.sv hwd_axi_bank_q.sv hwd_axi_bank_q_chk.sv

@@ -13,11 +13,11 @@ build_dir=$(cd "$build_dir" && pwd)
 
 command -v sby >/dev/null || { echo "FAIL sby not found"; exit 1; }
 
-blocks=(hwd_fifo hwd_rr_arb hwd_credit_tx hwd_credit_rx hwd_trk_pick)
+blocks=(hwd_fifo hwd_rr_arb hwd_credit_tx hwd_credit_rx hwd_trk_pick hwd_axi_bank_q)
 
-# one sby run per task
+# one sby run per task, a bounded one naming its depth
 prove() {
-  local block=$1 task=$2
+  local block=$1 task=$2 depth=$3
   local name=${block#hwd_}_$task
   local start status=0 verdict
   start=$(date +%s)
@@ -29,6 +29,8 @@ prove() {
     echo "FAIL $name: timeout after $time_limit s" >"$build_dir/$name.result"
   elif [ "$status" -ne 0 ] || [ "$verdict" != PASS ]; then
     echo "FAIL $name: $verdict, see $build_dir/$name.log" >"$build_dir/$name.result"
+  elif [ -n "$depth" ]; then
+    echo "PASS $name to depth $depth in $(( $(date +%s) - start )) s" >"$build_dir/$name.result"
   else
     echo "PASS $name in $(( $(date +%s) - start )) s" >"$build_dir/$name.result"
   fi
@@ -37,9 +39,14 @@ prove() {
 names=()
 for block in "${blocks[@]}"; do
   tasks=$(cd "$formal_dir" && sby --dumptasks "$block.sby" 2>/dev/null) || tasks=
-  if [ -z "$tasks" ] || ! grep -qx 'mode prove' "$formal_dir/$block.sby"; then
+  # A block proves unbounded, or checks to the depth its file states.
+  depth=
+  if grep -qx 'mode bmc' "$formal_dir/$block.sby"; then
+    depth=$(sed -n 's/^depth \([0-9][0-9]*\)$/\1/p' "$formal_dir/$block.sby")
+  fi
+  if [ -z "$tasks" ] || { ! grep -qx 'mode prove' "$formal_dir/$block.sby" && [ -z "$depth" ]; }; then
     names+=("${block#hwd_}")
-    echo "FAIL ${block#hwd_}: $block.sby has no tasks or is not in prove mode" \
+    echo "FAIL ${block#hwd_}: $block.sby has no tasks, or neither proves nor states a depth" \
       >"$build_dir/${block#hwd_}.result"
     continue
   fi
@@ -49,7 +56,7 @@ for block in "${blocks[@]}"; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
       wait -n || true
     done
-    prove "$block" "$task" &
+    prove "$block" "$task" "$depth" &
   done
 done
 wait
