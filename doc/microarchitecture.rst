@@ -674,3 +674,41 @@ stable state, so it never waits on the replay, which is a device request.
 Forwarded data leaves D2 two cycles after T2 and is sent within 3 cycles of
 its response, inside the limit of 8. Data from a victim entry is read from
 the buffer registers directly and takes the same time.
+
+Block Proofs
+============
+
+The block proofs check small blocks against reference models with
+SymbiYosys. Each proof has a checker that drives the block from free inputs,
+constrains them by the rules of the block's neighbors and holds the
+reference state. A proof in prove mode holds for every cycle after reset. A
+bounded check holds only for the stated number of cycles after reset and is
+marked as such. A proof that ends undecided or runs past its time limit
+counts as failed. The proofs are listed below.
+
+===================  ==========================================  ==================  ================
+Block                Property                                    Sizes               Engine, depth
+===================  ==========================================  ==================  ================
+``hwd_fifo``         matches a reference queue in count, ready,  depths 3 and 4      abc pdr,
+                     valid and head                                                  unbounded
+``hwd_rr_arb``       one-hot grant to a requester, a held        4 requesters        abc pdr,
+                     request is granted after at most three                          unbounded
+                     grants to others
+``hwd_credit_tx``    credit count matches a reference count      widths 8 and 3      abc pdr,
+                     and never wraps                                                 unbounded
+``hwd_credit_rx``    credits out never exceed the entries, no    depths 16 and 3     abc pdr,
+                     returned credit is lost                                         unbounded
+``hwd_trk_ffs``,     pick matches a bit scan                     widths 64 and 8     abc pdr,
+``hwd_trk_rr``                                                                       unbounded
+``hwd_axi_bank_q``   requests at the bank never exceed the       4 retry slots,      smtbmc yices,
+                     retry slots, every refusal finds a slot     2 address bits,     bounded to 12
+                                                                 16 buffer indices   cycles
+===================  ==========================================  ==================  ================
+
+The bank queue check is bounded because induction starts from list states
+that reset never reaches, and the checker does not yet carry the invariants
+that exclude them. Twelve cycles are enough for every retry list to fill and
+drain once.
+
+Every block proof was made to fail by one wrong line planted in a copy of
+the block, never in the product sources.
