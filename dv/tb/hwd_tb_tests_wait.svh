@@ -234,9 +234,404 @@
   endtask
 
   // ===========================================================================
+  // Parked snoops on groups of trackers that finish together
+  // ===========================================================================
+
+  localparam int GroupBank  = 2;
+  localparam int GroupSet0  = 40;
+  localparam int GroupLines = NumSnpSlots;
+
+  // how the trackers of a group finish in one cycle
+  localparam int GroupLanes  = 0;
+  localparam int GroupSame   = 1;
+  localparam int GroupGo     = 2;
+  localparam int GroupTriple = 3;
+  localparam int GroupModes  = 4;
+
+  localparam string GroupModeName[GroupModes] = '{"last halves of both positions",
+                                                "last halves of one position",
+                                                "GO and last half",
+                                                "GO and last halves of both positions"};
+
+  // mode, last groups first, snoop lag of each round
+  localparam int GroupRounds = 9;
+  localparam int GroupMode[GroupRounds]    = '{GroupLanes, GroupSame, GroupGo, GroupLanes, GroupGo,
+                                             GroupSame, GroupGo, GroupTriple, GroupTriple};
+  localparam bit GroupReverse[GroupRounds] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0,
+                                             1'b1};
+  localparam int GroupLag[GroupRounds]     = '{0, 0, 1, 0, 3, 0, 2, 1, 2};
+
+  localparam int GroupByGo = -1;
+
+  function automatic int group_size(int mode);
+    return (mode == GroupTriple) ? 3 : 2;
+  endfunction
+
+  // the message that finishes member `j` of a group: GO or the half named
+  function automatic int group_last(int mode, int j);
+    case (mode)
+      GroupLanes:  return j % 2;
+      GroupSame:   return 1;
+      GroupGo:     return (j == 0) ? GroupByGo : 1;
+      default:    return (j == 0) ? GroupByGo : j - 1;
+    endcase
+  endfunction
+
+  // A tracker finished by its GO holds both halves before it, so its snoop
+  // can only park after the GO and is sent `lag` cycles behind it. Every
+  // other tracker has its GO and its first half before the snoops.
+  task automatic group_round(int round);
+    int          mode    = GroupMode[round];
+    int          size    = group_size(mode);
+    int          groups  = (GroupLines + size - 1) / size;
+    longint      line[GroupLines];
+    int          cqid[GroupLines];
+    int          last[GroupLines];
+    h2d_req_op_e op[GroupLines];
+    longint      start;
+    longint      worst   = 0;
+    int          together;
+    int          full;
+    string       what    = $sformatf("round %0d, %s%s", round, GroupModeName[mode],
+                                     GroupReverse[round] ? ", last trackers first" : "");
+
+    for (int i = 0; i < GroupLines; i++) begin
+      line[i] = set_line(GroupBank, GroupSet0 + i, round);
+      op[i]   = h2d_req_op_e'((i + round + seed) % 3);
+      last[i] = group_last(mode, i % size);
+      u_host.hold(line[i], 1'b1);
+      write((i + round) % NumPorts, mk(i % 16, line[i] * LineBytes + 8 * (1 + i % 6), 0, 3),
+            1'b0);
+    end
+    for (int i = 0; i < GroupLines; i++) begin
+      wait_head(line[i], cqid[i]);
+      check(u_host.jobs[cqid[i]].op == D2hRdOwn,
+            $sformatf("%s: partial write to line 0x%0h did not send RdOwn", what, line[i]));
+      wait_watch(cqid[i]);
+      u_host.script_grant(cqid[i], (i % 2) ? MesiM : MesiE);
+      if (last[i] != GroupByGo) u_host.script_go(cqid[i]);
+    end
+
+    // first halves, then the snoops that can park
+    clocks(10);
+    for (int i = 0; i < GroupLines; i++) begin
+      if (last[i] == GroupByGo) begin
+        u_host.script_half(cqid[i], 0);
+        u_host.script_half(cqid[i], 1);
+      end else begin
+        u_host.script_half(cqid[i], 1 - last[i]);
+      end
+    end
+    clocks(30);
+    for (int i = 0; i < GroupLines; i++)
+      if (last[i] != GroupByGo) u_host.script_snoop(line[i], op[i]);
+    clocks(70);
+    for (int i = 0; i < GroupLines; i++)
+      if (last[i] != GroupByGo)
+        check(!race_answered(line[i]) && !u_host.cpu_idle(line[i]),
+              $sformatf("%s: snoop to line 0x%0h answered before its tracker finished", what,
+                        line[i]));
+
+    // one group per cycle
+    start = cycle;
+    for (int t = 0; t < groups + GroupLag[round]; t++) begin
+      if (t < groups) begin
+        int k = GroupReverse[round] ? groups - 1 - t : t;
+        for (int i = k * size; i < k * size + size && i < GroupLines; i++) begin
+          if (last[i] == GroupByGo) u_host.script_go(cqid[i]);
+          else u_host.script_half(cqid[i], last[i]);
+        end
+      end
+      if (t >= GroupLag[round]) begin
+        int k = GroupReverse[round] ? groups - 1 - (t - GroupLag[round]) : t - GroupLag[round];
+        for (int i = k * size; i < k * size + size && i < GroupLines; i++)
+          if (last[i] == GroupByGo) u_host.script_snoop(line[i], op[i]);
+      end
+      clocks(1);
+    end
+    for (int i = 0; i < GroupLines; i++) race_wait_snoop(line[i], what);
+
+    // every group must have finished in one cycle
+    together = 0;
+    full     = 0;
+    foreach (wait_finished_at[t]) begin
+      if (t < start || t > start + groups + 4) continue;
+      if (wait_finished_at[t] >= 2) together++;
+      if (wait_finished_at[t] == size) full++;
+    end
+    check(together == groups && full >= GroupLines / size,
+          $sformatf("%s: %0d cycles finished two trackers or more and %0d finished %0d, %s",
+                    what, together, full, size, $sformatf("expected %0d groups", groups)));
+    for (int i = 0; i < GroupLines; i++) begin
+      longint latency = wait_check_snoop(line[i], op[i], MesiM, last[i] != GroupByGo, what);
+      if (latency > worst) worst = latency;
+    end
+    $display("park_groups: %s, %0d groups finished together, worst %0d cycles", what,
+             together, worst);
+
+    for (int i = 0; i < GroupLines; i++) begin
+      u_host.hold(line[i], 1'b0);
+      wait_watched[cqid[i]] = 1'b0;
+    end
+    wait_finished_at.delete();
+    wait_idle();
+    check(race_errors() == 0, $sformatf("%s: a write completed with SLVERR", what));
+    for (int i = 0; i < GroupLines; i++) begin
+      race_host_copy(line[i], what);
+      read((i + 1) % NumPorts, mk(i % 16, line[i] * LineBytes));
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_wait_park_groups();
+    wait_init();
+    all_ports_quiet();
+    wait_worst        = 0;
+    wait_worst_accept = 0;
+    wait_worst_fwd    = 0;
+    for (int r = 0; r < GroupRounds; r++) group_round(r);
+    $display("park_groups: worst %0d cycles after the last GO or half awaited (%s), limit %0d",
+             wait_worst, wait_worst_what, WaitRspLimit);
+    $display("park_groups: worst %0d cycles after acceptance, worst data %0d cycles after %s",
+             wait_worst_accept, wait_worst_fwd, "its response");
+  endtask
+
+  // ===========================================================================
+  // Both lanes at one host half array position
+  // ===========================================================================
+
+  localparam int LaneBank  = 3;
+  localparam int LaneSet0  = 60;
+  localparam int LaneLines = NumSnpSlots;
+
+  // A lane's head is written at most 2 cycles after it becomes the head
+  // (microarchitecture, fill queue, bound F1), so while a lane holds a
+  // backlog the block frees one of its entries, and returns its credit, at
+  // least once in 3 cycles.
+  localparam int LaneGapLimit = 3;
+  localparam int LaneBacklog  = 8;
+
+  bit     lane_watch;
+  int     lane_out[NumDataLanes];
+  int     lane_quiet[NumDataLanes];
+  int     lane_gap_worst;
+  longint lane_in_at[NumDataLanes][$];
+  longint lane_stay_worst;
+
+  always @(posedge clk) begin
+    if (lane_watch) begin
+      for (int l = 0; l < NumDataLanes; l++) begin
+        if (h2d_data_valid[l]) begin
+          lane_out[l]++;
+          lane_in_at[l].push_back(cycle);
+        end
+        if (h2d_data_credit[l] && lane_in_at[l].size() > 0) begin
+          if (cycle - lane_in_at[l][0] > lane_stay_worst) lane_stay_worst = cycle - lane_in_at[l][0];
+          void'(lane_in_at[l].pop_front());
+          lane_out[l]--;
+          lane_quiet[l] = 0;
+        end else if (lane_out[l] >= LaneBacklog) begin
+          lane_quiet[l]++;
+          if (lane_quiet[l] + 1 > lane_gap_worst) lane_gap_worst = lane_quiet[l] + 1;
+        end
+      end
+    end
+  end
+
+  // Every tracker has its GO and a parked snoop before the stream. The
+  // stream sends two halves per cycle, both of position 0 and then both of
+  // position 1, or one of each position when `mixed` is set.
+  task automatic lane_round(int round, bit mixed);
+    longint      line[LaneLines];
+    int          cqid[LaneLines];
+    h2d_req_op_e op[LaneLines];
+    longint      worst = 0;
+    string       what  = $sformatf("round %0d, %s", round,
+                                   mixed ? "both positions per cycle" : "one position per cycle");
+
+    for (int i = 0; i < LaneLines; i++) begin
+      line[i] = set_line(LaneBank, LaneSet0 + i, round);
+      op[i]   = h2d_req_op_e'((i + round + seed) % 3);
+      u_host.hold(line[i], 1'b1);
+      write((i + round) % NumPorts, mk(i % 16, line[i] * LineBytes + 8 * (1 + i % 6), 0, 3),
+            1'b0);
+    end
+    for (int i = 0; i < LaneLines; i++) begin
+      wait_head(line[i], cqid[i]);
+      check(u_host.jobs[cqid[i]].op == D2hRdOwn,
+            $sformatf("%s: partial write to line 0x%0h did not send RdOwn", what, line[i]));
+      u_host.script_grant(cqid[i], (i % 2) ? MesiM : MesiE);
+      u_host.script_go(cqid[i]);
+    end
+    clocks(40);
+    for (int i = 0; i < LaneLines; i++) u_host.script_snoop(line[i], op[i]);
+    clocks(70);
+    for (int i = 0; i < LaneLines; i++)
+      check(!race_answered(line[i]), $sformatf("%s: snoop to line 0x%0h answered early", what,
+                                                line[i]));
+
+    lane_out        = '{0, 0};
+    lane_quiet      = '{0, 0};
+    lane_gap_worst  = 0;
+    lane_stay_worst = 0;
+    lane_in_at[0].delete();
+    lane_in_at[1].delete();
+    lane_watch = 1'b1;
+    for (int t = 0; t < LaneLines; t++) begin
+      int k = 2 * (t % (LaneLines / 2));
+      int h = t / (LaneLines / 2);
+      u_host.script_half(cqid[k], mixed ? (h + k / 2) % 2 : h);
+      u_host.script_half(cqid[k+1], mixed ? 1 - (h + k / 2) % 2 : h);
+      clocks(1);
+    end
+    for (int i = 0; i < LaneLines; i++) race_wait_snoop(line[i], what);
+    lane_watch = 1'b0;
+
+    for (int i = 0; i < LaneLines; i++) begin
+      longint latency = wait_check_snoop(line[i], op[i], MesiM, 1'b1, what);
+      if (latency > worst) worst = latency;
+    end
+    $display("lane_position: %s, credit gap %0d cycles with a backlog (limit %0d), %s", what,
+             lane_gap_worst, LaneGapLimit,
+             $sformatf("half held up to %0d cycles, worst snoop %0d cycles", lane_stay_worst,
+                       worst));
+    check(lane_gap_worst <= LaneGapLimit,
+          $sformatf("%s: a lane with %0d or more halves waiting returned no credit for %0d %s",
+                    what, LaneBacklog, lane_gap_worst, "cycles"));
+
+    for (int i = 0; i < LaneLines; i++) u_host.hold(line[i], 1'b0);
+    wait_idle();
+    check(race_errors() == 0, $sformatf("%s: a write completed with SLVERR", what));
+    for (int i = 0; i < LaneLines; i++) begin
+      race_host_copy(line[i], what);
+      read((i + 1) % NumPorts, mk(i % 16, line[i] * LineBytes));
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_wait_lane_position();
+    wait_init();
+    all_ports_quiet();
+    wait_worst = 0;
+    lane_round(0, 1'b0);
+    lane_round(1, 1'b1);
+    lane_round(2, 1'b0);
+    $display("lane_position: worst %0d cycles after the last half awaited (%s), limit %0d",
+             wait_worst, wait_worst_what, WaitRspLimit);
+  endtask
+
+  // ===========================================================================
+  // Write replay behind unbroken host write data
+  // ===========================================================================
+
+  localparam int ReplayBank    = 0;
+  localparam int ReplayStream  = 40;
+  localparam int ReplayOffsets = 4;
+  localparam int ReplayOffset[ReplayOffsets] = '{2, 6, 12, 20};
+
+  // The chained write waits at most 16 cycles out of the replay pick
+  // (microarchitecture, write replay loads, bound W1), then at most 4 for
+  // the replay spacing, 3 from A to T2 and about 10 for its resend round
+  // trip to the completion's T2. Both writes end through the same B path,
+  // so the limit applies to the gap between their B responses.
+  localparam int ReplayLimit = 16 + 4 + 3 + 10;
+
+  function automatic longint replay_b_after(int port, int id, longint from);
+    foreach (race_b_times[port][id][i])
+      if (race_b_times[port][id][i] >= from) return race_b_times[port][id][i];
+    return -1;
+  endfunction
+
+  task automatic replay_round(int round, int offset, output longint gap);
+    longint line = set_line(ReplayBank, 200 + round, 0);
+    longint stream[ReplayStream];
+    int     head;
+    int     cqid[ReplayStream];
+    longint start;
+    longint first_b;
+    longint chained_b;
+    int     n = 0;
+    string  what = $sformatf("round %0d, last half of the head %0d cycles into the stream",
+                             round, offset);
+
+    u_host.hold(line, 1'b1);
+    write(0, mk(1, line * LineBytes + 8, 0, 3), 1'b0);
+    wait_head(line, head);
+    write(1, mk(2, line * LineBytes + 40, 0, 3), 1'b0);
+    for (int i = 0; i < ReplayStream; i++) begin
+      stream[i] = set_line(ReplayBank, 100 + i, round);
+      u_host.hold(stream[i], 1'b1);
+      write(2 + i % 2, mk(i % 16, stream[i] * LineBytes + 8, 0, 3), 1'b0);
+    end
+    for (int i = 0; i < ReplayStream; i++) begin
+      wait_head(stream[i], cqid[i]);
+      u_host.script_grant(cqid[i], MesiE);
+    end
+    u_host.script_grant(head, MesiE);
+    u_host.script_go(head);
+    u_host.script_half(head, 0);
+    clocks(30);
+    check(u_host.count_op(line, D2hRdOwn) == 1, $sformatf("%s: the chained write sent %s", what,
+                                                          "a request"));
+
+    // one half per cycle, GO withheld, so no stream tracker completes
+    start = cycle;
+    for (int t = 0; t < 2 * ReplayStream; t++) begin
+      u_host.script_half(cqid[t / 2], t % 2);
+      if (t == offset) u_host.script_half(head, 1);
+      clocks(1);
+    end
+    first_b   = replay_b_after(0, 1, start);
+    chained_b = replay_b_after(1, 2, start);
+    while (chained_b < 0) begin
+      clocks(1);
+      chained_b = replay_b_after(1, 2, start);
+      if (++n > 3000) finish_test($sformatf("%s: the chained write did not complete", what));
+    end
+    first_b = replay_b_after(0, 1, start);
+    gap = chained_b - first_b;
+    $display("replay_stream: %s, head B at %0d, chained B %0d cycles later, stream ends at %0d",
+             what, first_b - start, gap, 2 * ReplayStream);
+    check(first_b >= 0, $sformatf("%s: the head write did not complete", what));
+    check(gap <= ReplayLimit, $sformatf("%s: chained write completed %0d cycles after the head, %s",
+                                        what, gap, $sformatf("limit %0d", ReplayLimit)));
+    check(u_host.count_op(line, D2hRdOwn) == 1 && u_host.count_op(line, D2hRdOwnNoData) == 0,
+          $sformatf("%s: the chained write did not replay on the owned line", what));
+
+    for (int i = 0; i < ReplayStream; i++) begin
+      u_host.script_go(cqid[i]);
+      u_host.hold(stream[i], 1'b0);
+    end
+    u_host.hold(line, 1'b0);
+    wait_idle();
+    check(race_errors() == 0, $sformatf("%s: a write completed with SLVERR", what));
+    read(0, mk(3, line * LineBytes));
+    for (int i = 0; i < ReplayStream; i++) read(1 + i % 3, mk(i % 16, stream[i] * LineBytes));
+    wait_idle();
+  endtask
+
+  task automatic test_wait_replay_stream();
+    longint worst = 0;
+    longint gap;
+    wait_init();
+    all_ports_quiet();
+    for (int r = 0; r < ReplayOffsets; r++) begin
+      replay_round(r, ReplayOffset[r], gap);
+      if (gap > worst) worst = gap;
+    end
+    $display("replay_stream: worst %0d cycles from the head's B to the chained write's B, %s",
+             worst, $sformatf("limit %0d", ReplayLimit));
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
   `HWD_TEST("wait_park_pairs", test_wait_park_pairs())
+  `HWD_TEST("wait_park_groups", test_wait_park_groups())
+  `HWD_TEST("wait_lane_position", test_wait_lane_position())
+  `HWD_TEST("wait_replay_stream", test_wait_replay_stream())
 
-  localparam string WaitTestNames = " wait_park_pairs ";
+  localparam string WaitTestNames = {
+    " wait_park_pairs wait_park_groups wait_lane_position wait_replay_stream "
+  };
