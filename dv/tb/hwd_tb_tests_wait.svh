@@ -1,0 +1,637 @@
+// =============================================================================
+// hwd_tb_tests_wait.svh : top-level test programs, bounded waits
+// =============================================================================
+
+  localparam int WaitRspLimit = 40;
+  localparam int WaitFwdLimit = 8;
+
+  // ===========================================================================
+  // Tracker finish monitor
+  // ===========================================================================
+
+  // Counts, per sampling edge, the watched trackers whose last GO or half the
+  // block takes in that cycle.
+  bit     wait_watched[NumTrk];
+  bit     wait_go_seen[NumTrk];
+  int     wait_halves_seen[NumTrk];
+  int     wait_finished_at[longint];
+
+  always @(posedge clk) begin
+    automatic int finished = 0;
+    if (h2d_rsp_valid && h2d_rsp.opcode == H2dGo && int'(h2d_rsp.cqid) < NumTrk &&
+        wait_watched[int'(h2d_rsp.cqid)]) begin
+      automatic int c = int'(h2d_rsp.cqid);
+      wait_go_seen[c] = 1'b1;
+      if (wait_halves_seen[c] == 2) finished++;
+    end
+    for (int l = 0; l < NumDataLanes; l++) begin
+      if (h2d_data_valid[l] && int'(h2d_data[l].cqid) < NumTrk &&
+          wait_watched[int'(h2d_data[l].cqid)]) begin
+        automatic int c = int'(h2d_data[l].cqid);
+        wait_halves_seen[c]++;
+        if (wait_halves_seen[c] == 2 && wait_go_seen[c]) finished++;
+      end
+    end
+    if (finished > 0) wait_finished_at[cycle] = finished;
+  end
+
+  function automatic void wait_watch(int cqid);
+    wait_watched[cqid]     = 1'b1;
+    wait_go_seen[cqid]     = 1'b0;
+    wait_halves_seen[cqid] = 0;
+  endfunction
+
+  function automatic int wait_pair_cycles(longint from, longint to);
+    int n = 0;
+    foreach (wait_finished_at[t]) if (t >= from && t <= to && wait_finished_at[t] >= 2) n++;
+    return n;
+  endfunction
+
+  // ===========================================================================
+  // Snoop checks
+  // ===========================================================================
+
+  longint wait_worst;
+  longint wait_worst_accept;
+  longint wait_worst_fwd;
+  string  wait_worst_what;
+
+  // Checks one answered snoop against the snoop table for the state its
+  // line is in once the write installs, and returns its wait from the last
+  // GO or half it awaits.
+  function automatic longint wait_check_snoop(longint line, h2d_req_op_e op, mesi_e state,
+                                              bit parked, string what);
+    longint      accept  = u_host.snp_accept_at[line];
+    longint      budget  = u_host.snp_budget_at[line];
+    longint      latency = u_host.snp_rsp_at[line] - budget;
+    d2h_rsp_op_e want    = snoop_expect(op, state);
+    d2h_rsp_op_e got     = d2h_rsp_op_e'(u_host.rsp_last[line]);
+    string       name    = $sformatf("%s: %s to line 0x%0h", what, op.name(), line);
+    check(got == want, $sformatf("%s got %s, expected %s", name, got.name(), want.name()));
+    if (parked)
+      check(budget > accept, $sformatf("%s was answered before its last GO or half", name));
+    check(latency <= WaitRspLimit,
+          $sformatf("%s answered %0d cycles after the last GO or half it awaits, limit %0d",
+                    name, latency, WaitRspLimit));
+    if (latency > wait_worst) begin
+      wait_worst      = latency;
+      wait_worst_what = name;
+    end
+    if (u_host.snp_rsp_at[line] - accept > wait_worst_accept)
+      wait_worst_accept = u_host.snp_rsp_at[line] - accept;
+    if (got inside {RspSFwdM, RspIFwdM, RspVFwdV}) begin
+      longint gap = u_host.snp_data_at.exists(line)
+                    ? u_host.snp_data_at[line] - u_host.snp_rsp_at[line] : -1;
+      check(u_host.snp_data_at.exists(line) && u_host.snp_data_at[line] >= accept,
+            $sformatf("%s sent %s without data", name, got.name()));
+      check(gap >= 0 && gap <= WaitFwdLimit,
+            $sformatf("%s sent its data %0d cycles after %s, limit %0d", name, gap, got.name(),
+                      WaitFwdLimit));
+      if (gap > wait_worst_fwd) wait_worst_fwd = gap;
+    end
+    return latency;
+  endfunction
+
+  // ===========================================================================
+  // Parked snoops on trackers that finish in pairs
+  // ===========================================================================
+
+  localparam int PairBank  = 2;
+  localparam int PairSet0  = 40;
+  localparam int PairLines = NumSnpSlots;
+  localparam int PairCount = PairLines / 2;
+
+  // how each pair of trackers finishes
+  localparam int PairLanes = 0;
+  localparam int PairSame  = 1;
+  localparam int PairGo    = 2;
+  localparam int PairModes = 3;
+
+  localparam string PairModeName[PairModes] = '{"last halves of both positions",
+                                                "last halves of one position",
+                                                "GO and last half"};
+
+  // mode, last trackers first, snoop lag of each round
+  localparam int PairRounds = 7;
+  localparam int PairMode[PairRounds]    = '{PairLanes, PairSame, PairGo, PairLanes, PairGo,
+                                             PairSame, PairGo};
+  localparam bit PairReverse[PairRounds] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b1};
+  localparam int PairLag[PairRounds]     = '{0, 0, 1, 0, 3, 0, 2};
+
+  // In a pair, tracker 2k finishes first in line order and 2k + 1 with it.
+  // In the GO mode the even trackers hold both halves and wait for GO, so
+  // their snoops can only arrive after it, `lag` cycles behind.
+  task automatic pair_round(int round);
+    longint      line[PairLines];
+    int          cqid[PairLines];
+    h2d_req_op_e op[PairLines];
+    bit          early[PairLines];
+    longint      start;
+    longint      worst  = 0;
+    int          pairs;
+    string       what   = $sformatf("round %0d, %s%s", round, PairModeName[PairMode[round]],
+                                     PairReverse[round] ? ", last trackers first" : "");
+
+    for (int i = 0; i < PairLines; i++) begin
+      line[i]  = set_line(PairBank, PairSet0 + i, round);
+      op[i]    = h2d_req_op_e'((i + round + seed) % 3);
+      early[i] = (PairMode[round] != PairGo) || (i % 2 == 1);
+      u_host.hold(line[i], 1'b1);
+      write((i + round) % NumPorts, mk(i % 16, line[i] * LineBytes + 8 * (1 + i % 6), 0, 3),
+            1'b0);
+    end
+    for (int i = 0; i < PairLines; i++) begin
+      wait_head(line[i], cqid[i]);
+      check(u_host.jobs[cqid[i]].op == D2hRdOwn,
+            $sformatf("%s: partial write to line 0x%0h did not send RdOwn", what, line[i]));
+      wait_watch(cqid[i]);
+      u_host.script_grant(cqid[i], (i % 2) ? MesiM : MesiE);
+      if (early[i]) u_host.script_go(cqid[i]);
+    end
+
+    // first halves, then the snoops that can park
+    clocks(10);
+    for (int i = 0; i < PairLines; i++) begin
+      case (PairMode[round])
+        PairLanes: u_host.script_half(cqid[i], (i % 2) ? 0 : 1);
+        PairSame:  u_host.script_half(cqid[i], 0);
+        default: begin
+          u_host.script_half(cqid[i], 0);
+          if (!early[i]) u_host.script_half(cqid[i], 1);
+        end
+      endcase
+    end
+    clocks(30);
+    for (int i = 0; i < PairLines; i++) if (early[i]) u_host.script_snoop(line[i], op[i]);
+    clocks(70);
+    for (int i = 0; i < PairLines; i++)
+      if (early[i])
+        check(!race_answered(line[i]) && !u_host.cpu_idle(line[i]),
+              $sformatf("%s: snoop to line 0x%0h answered before its tracker finished", what,
+                        line[i]));
+
+    // one pair per cycle
+    start = cycle;
+    for (int t = 0; t < PairCount + PairLag[round]; t++) begin
+      if (t < PairCount) begin
+        int k = PairReverse[round] ? PairCount - 1 - t : t;
+        case (PairMode[round])
+          PairLanes: begin
+            u_host.script_half(cqid[2*k], 0);
+            u_host.script_half(cqid[2*k+1], 1);
+          end
+          PairSame: begin
+            u_host.script_half(cqid[2*k], 1);
+            u_host.script_half(cqid[2*k+1], 1);
+          end
+          default: begin
+            u_host.script_go(cqid[2*k]);
+            u_host.script_half(cqid[2*k+1], 1);
+          end
+        endcase
+      end
+      if (PairMode[round] == PairGo && t >= PairLag[round]) begin
+        int k = PairReverse[round] ? PairCount - 1 - (t - PairLag[round]) : t - PairLag[round];
+        u_host.script_snoop(line[2*k], op[2*k]);
+      end
+      clocks(1);
+    end
+    for (int i = 0; i < PairLines; i++) race_wait_snoop(line[i], what);
+
+    pairs = wait_pair_cycles(start, start + PairCount + 4);
+    check(pairs == PairCount,
+          $sformatf("%s: %0d cycles finished two trackers, expected %0d", what, pairs,
+                    PairCount));
+    for (int i = 0; i < PairLines; i++) begin
+      longint latency = wait_check_snoop(line[i], op[i], MesiM, early[i], what);
+      if (latency > worst) worst = latency;
+    end
+    $display("park_pairs: %s, %0d pair cycles, worst %0d cycles", what, pairs, worst);
+
+    for (int i = 0; i < PairLines; i++) begin
+      u_host.hold(line[i], 1'b0);
+      wait_watched[cqid[i]] = 1'b0;
+    end
+    wait_idle();
+    check(race_errors() == 0, $sformatf("%s: a write completed with SLVERR", what));
+    for (int i = 0; i < PairLines; i++) begin
+      race_host_copy(line[i], what);
+      read_line((i + 1) % NumPorts, line[i]);
+    end
+  endtask
+
+  task automatic test_wait_park_pairs();
+    wait_init();
+    all_ports_quiet();
+    wait_worst        = 0;
+    wait_worst_accept = 0;
+    wait_worst_fwd    = 0;
+    for (int r = 0; r < PairRounds; r++) pair_round(r);
+    $display("park_pairs: worst %0d cycles after the last GO or half awaited (%s), limit %0d",
+             wait_worst, wait_worst_what, WaitRspLimit);
+    $display("park_pairs: worst %0d cycles after acceptance, worst data %0d cycles after %s",
+             wait_worst_accept, wait_worst_fwd, "its response");
+  endtask
+
+  // ===========================================================================
+  // Parked snoops on groups of trackers that finish together
+  // ===========================================================================
+
+  localparam int GroupBank  = 2;
+  localparam int GroupSet0  = 40;
+  localparam int GroupLines = NumSnpSlots;
+
+  // how the trackers of a group finish in one cycle
+  localparam int GroupLanes  = 0;
+  localparam int GroupSame   = 1;
+  localparam int GroupGo     = 2;
+  localparam int GroupTriple = 3;
+  localparam int GroupModes  = 4;
+
+  localparam string GroupModeName[GroupModes] = '{"last halves of both positions",
+                                                "last halves of one position",
+                                                "GO and last half",
+                                                "GO and last halves of both positions"};
+
+  // mode, last groups first, snoop lag of each round
+  localparam int GroupRounds = 9;
+  localparam int GroupMode[GroupRounds]    = '{GroupLanes, GroupSame, GroupGo, GroupLanes, GroupGo,
+                                             GroupSame, GroupGo, GroupTriple, GroupTriple};
+  localparam bit GroupReverse[GroupRounds] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0,
+                                             1'b1};
+  localparam int GroupLag[GroupRounds]     = '{0, 0, 1, 0, 3, 0, 2, 1, 2};
+
+  localparam int GroupByGo = -1;
+
+  function automatic int group_size(int mode);
+    return (mode == GroupTriple) ? 3 : 2;
+  endfunction
+
+  // the message that finishes member `j` of a group: GO or the half named
+  function automatic int group_last(int mode, int j);
+    case (mode)
+      GroupLanes:  return j % 2;
+      GroupSame:   return 1;
+      GroupGo:     return (j == 0) ? GroupByGo : 1;
+      default:    return (j == 0) ? GroupByGo : j - 1;
+    endcase
+  endfunction
+
+  // A tracker finished by its GO holds both halves before it, so its snoop
+  // can only park after the GO and is sent `lag` cycles behind it. Every
+  // other tracker has its GO and its first half before the snoops.
+  task automatic group_round(int round);
+    int          mode    = GroupMode[round];
+    int          size    = group_size(mode);
+    int          groups  = (GroupLines + size - 1) / size;
+    longint      line[GroupLines];
+    int          cqid[GroupLines];
+    int          last[GroupLines];
+    h2d_req_op_e op[GroupLines];
+    longint      start;
+    longint      worst   = 0;
+    int          together;
+    int          full;
+    string       what    = $sformatf("round %0d, %s%s", round, GroupModeName[mode],
+                                     GroupReverse[round] ? ", last trackers first" : "");
+
+    for (int i = 0; i < GroupLines; i++) begin
+      line[i] = set_line(GroupBank, GroupSet0 + i, round);
+      op[i]   = h2d_req_op_e'((i + round + seed) % 3);
+      last[i] = group_last(mode, i % size);
+      u_host.hold(line[i], 1'b1);
+      write((i + round) % NumPorts, mk(i % 16, line[i] * LineBytes + 8 * (1 + i % 6), 0, 3),
+            1'b0);
+    end
+    for (int i = 0; i < GroupLines; i++) begin
+      wait_head(line[i], cqid[i]);
+      check(u_host.jobs[cqid[i]].op == D2hRdOwn,
+            $sformatf("%s: partial write to line 0x%0h did not send RdOwn", what, line[i]));
+      wait_watch(cqid[i]);
+      u_host.script_grant(cqid[i], (i % 2) ? MesiM : MesiE);
+      if (last[i] != GroupByGo) u_host.script_go(cqid[i]);
+    end
+
+    // first halves, then the snoops that can park
+    clocks(10);
+    for (int i = 0; i < GroupLines; i++) begin
+      if (last[i] == GroupByGo) begin
+        u_host.script_half(cqid[i], 0);
+        u_host.script_half(cqid[i], 1);
+      end else begin
+        u_host.script_half(cqid[i], 1 - last[i]);
+      end
+    end
+    clocks(30);
+    for (int i = 0; i < GroupLines; i++)
+      if (last[i] != GroupByGo) u_host.script_snoop(line[i], op[i]);
+    clocks(70);
+    for (int i = 0; i < GroupLines; i++)
+      if (last[i] != GroupByGo)
+        check(!race_answered(line[i]) && !u_host.cpu_idle(line[i]),
+              $sformatf("%s: snoop to line 0x%0h answered before its tracker finished", what,
+                        line[i]));
+
+    // one group per cycle
+    start = cycle;
+    for (int t = 0; t < groups + GroupLag[round]; t++) begin
+      if (t < groups) begin
+        int k = GroupReverse[round] ? groups - 1 - t : t;
+        for (int i = k * size; i < k * size + size && i < GroupLines; i++) begin
+          if (last[i] == GroupByGo) u_host.script_go(cqid[i]);
+          else u_host.script_half(cqid[i], last[i]);
+        end
+      end
+      if (t >= GroupLag[round]) begin
+        int k = GroupReverse[round] ? groups - 1 - (t - GroupLag[round]) : t - GroupLag[round];
+        for (int i = k * size; i < k * size + size && i < GroupLines; i++)
+          if (last[i] == GroupByGo) u_host.script_snoop(line[i], op[i]);
+      end
+      clocks(1);
+    end
+    for (int i = 0; i < GroupLines; i++) race_wait_snoop(line[i], what);
+
+    // every group must have finished in one cycle
+    together = 0;
+    full     = 0;
+    foreach (wait_finished_at[t]) begin
+      if (t < start || t > start + groups + 4) continue;
+      if (wait_finished_at[t] >= 2) together++;
+      if (wait_finished_at[t] == size) full++;
+    end
+    check(together == groups && full >= GroupLines / size,
+          $sformatf("%s: %0d cycles finished two trackers or more and %0d finished %0d, %s",
+                    what, together, full, size, $sformatf("expected %0d groups", groups)));
+    for (int i = 0; i < GroupLines; i++) begin
+      longint latency = wait_check_snoop(line[i], op[i], MesiM, last[i] != GroupByGo, what);
+      if (latency > worst) worst = latency;
+    end
+    $display("park_groups: %s, %0d groups finished together, worst %0d cycles", what,
+             together, worst);
+
+    for (int i = 0; i < GroupLines; i++) begin
+      u_host.hold(line[i], 1'b0);
+      wait_watched[cqid[i]] = 1'b0;
+    end
+    wait_finished_at.delete();
+    wait_idle();
+    check(race_errors() == 0, $sformatf("%s: a write completed with SLVERR", what));
+    for (int i = 0; i < GroupLines; i++) begin
+      race_host_copy(line[i], what);
+      read((i + 1) % NumPorts, mk(i % 16, line[i] * LineBytes));
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_wait_park_groups();
+    wait_init();
+    all_ports_quiet();
+    wait_worst        = 0;
+    wait_worst_accept = 0;
+    wait_worst_fwd    = 0;
+    for (int r = 0; r < GroupRounds; r++) group_round(r);
+    $display("park_groups: worst %0d cycles after the last GO or half awaited (%s), limit %0d",
+             wait_worst, wait_worst_what, WaitRspLimit);
+    $display("park_groups: worst %0d cycles after acceptance, worst data %0d cycles after %s",
+             wait_worst_accept, wait_worst_fwd, "its response");
+  endtask
+
+  // ===========================================================================
+  // Both lanes at one host half array position
+  // ===========================================================================
+
+  localparam int LaneBank  = 3;
+  localparam int LaneSet0  = 60;
+  localparam int LaneLines = NumSnpSlots;
+
+  // A lane's head is written at most 2 cycles after it becomes the head
+  // (microarchitecture, fill queue, bound F1), so while a lane holds a
+  // backlog the block frees one of its entries, and returns its credit, at
+  // least once in 3 cycles.
+  localparam int LaneGapLimit = 3;
+  localparam int LaneBacklog  = 8;
+
+  bit     lane_watch;
+  int     lane_out[NumDataLanes];
+  int     lane_quiet[NumDataLanes];
+  int     lane_gap_worst;
+  longint lane_in_at[NumDataLanes][$];
+  longint lane_stay_worst;
+
+  always @(posedge clk) begin
+    if (lane_watch) begin
+      for (int l = 0; l < NumDataLanes; l++) begin
+        if (h2d_data_valid[l]) begin
+          lane_out[l]++;
+          lane_in_at[l].push_back(cycle);
+        end
+        if (h2d_data_credit[l] && lane_in_at[l].size() > 0) begin
+          if (cycle - lane_in_at[l][0] > lane_stay_worst) lane_stay_worst = cycle - lane_in_at[l][0];
+          void'(lane_in_at[l].pop_front());
+          lane_out[l]--;
+          lane_quiet[l] = 0;
+        end else if (lane_out[l] >= LaneBacklog) begin
+          lane_quiet[l]++;
+          if (lane_quiet[l] + 1 > lane_gap_worst) lane_gap_worst = lane_quiet[l] + 1;
+        end
+      end
+    end
+  end
+
+  // Every tracker has its GO and a parked snoop before the stream. The
+  // stream sends two halves per cycle, both of position 0 and then both of
+  // position 1, or one of each position when `mixed` is set.
+  task automatic lane_round(int round, bit mixed);
+    longint      line[LaneLines];
+    int          cqid[LaneLines];
+    h2d_req_op_e op[LaneLines];
+    longint      worst = 0;
+    string       what  = $sformatf("round %0d, %s", round,
+                                   mixed ? "both positions per cycle" : "one position per cycle");
+
+    for (int i = 0; i < LaneLines; i++) begin
+      line[i] = set_line(LaneBank, LaneSet0 + i, round);
+      op[i]   = h2d_req_op_e'((i + round + seed) % 3);
+      u_host.hold(line[i], 1'b1);
+      write((i + round) % NumPorts, mk(i % 16, line[i] * LineBytes + 8 * (1 + i % 6), 0, 3),
+            1'b0);
+    end
+    for (int i = 0; i < LaneLines; i++) begin
+      wait_head(line[i], cqid[i]);
+      check(u_host.jobs[cqid[i]].op == D2hRdOwn,
+            $sformatf("%s: partial write to line 0x%0h did not send RdOwn", what, line[i]));
+      u_host.script_grant(cqid[i], (i % 2) ? MesiM : MesiE);
+      u_host.script_go(cqid[i]);
+    end
+    clocks(40);
+    for (int i = 0; i < LaneLines; i++) u_host.script_snoop(line[i], op[i]);
+    clocks(70);
+    for (int i = 0; i < LaneLines; i++)
+      check(!race_answered(line[i]), $sformatf("%s: snoop to line 0x%0h answered early", what,
+                                                line[i]));
+
+    lane_out        = '{0, 0};
+    lane_quiet      = '{0, 0};
+    lane_gap_worst  = 0;
+    lane_stay_worst = 0;
+    lane_in_at[0].delete();
+    lane_in_at[1].delete();
+    lane_watch = 1'b1;
+    for (int t = 0; t < LaneLines; t++) begin
+      int k = 2 * (t % (LaneLines / 2));
+      int h = t / (LaneLines / 2);
+      u_host.script_half(cqid[k], mixed ? (h + k / 2) % 2 : h);
+      u_host.script_half(cqid[k+1], mixed ? 1 - (h + k / 2) % 2 : h);
+      clocks(1);
+    end
+    for (int i = 0; i < LaneLines; i++) race_wait_snoop(line[i], what);
+    lane_watch = 1'b0;
+
+    for (int i = 0; i < LaneLines; i++) begin
+      longint latency = wait_check_snoop(line[i], op[i], MesiM, 1'b1, what);
+      if (latency > worst) worst = latency;
+    end
+    $display("lane_position: %s, credit gap %0d cycles with a backlog (limit %0d), %s", what,
+             lane_gap_worst, LaneGapLimit,
+             $sformatf("half held up to %0d cycles, worst snoop %0d cycles", lane_stay_worst,
+                       worst));
+    check(lane_gap_worst <= LaneGapLimit,
+          $sformatf("%s: a lane with %0d or more halves waiting returned no credit for %0d %s",
+                    what, LaneBacklog, lane_gap_worst, "cycles"));
+
+    for (int i = 0; i < LaneLines; i++) u_host.hold(line[i], 1'b0);
+    wait_idle();
+    check(race_errors() == 0, $sformatf("%s: a write completed with SLVERR", what));
+    for (int i = 0; i < LaneLines; i++) begin
+      race_host_copy(line[i], what);
+      read((i + 1) % NumPorts, mk(i % 16, line[i] * LineBytes));
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_wait_lane_position();
+    wait_init();
+    all_ports_quiet();
+    wait_worst = 0;
+    lane_round(0, 1'b0);
+    lane_round(1, 1'b1);
+    lane_round(2, 1'b0);
+    $display("lane_position: worst %0d cycles after the last half awaited (%s), limit %0d",
+             wait_worst, wait_worst_what, WaitRspLimit);
+  endtask
+
+  // ===========================================================================
+  // Write replay behind unbroken host write data
+  // ===========================================================================
+
+  localparam int ReplayBank    = 0;
+  localparam int ReplayStream  = 40;
+  localparam int ReplayOffsets = 4;
+  localparam int ReplayOffset[ReplayOffsets] = '{2, 6, 12, 20};
+
+  // The chained write waits at most 16 cycles out of the replay pick
+  // (microarchitecture, write replay loads, bound W1), then at most 4 for
+  // the replay spacing, 3 from A to T2 and about 10 for its resend round
+  // trip to the completion's T2. Both writes end through the same B path,
+  // so the limit applies to the gap between their B responses.
+  localparam int ReplayLimit = 16 + 4 + 3 + 10;
+
+  function automatic longint replay_b_after(int port, int id, longint from);
+    foreach (race_b_times[port][id][i])
+      if (race_b_times[port][id][i] >= from) return race_b_times[port][id][i];
+    return -1;
+  endfunction
+
+  task automatic replay_round(int round, int offset, output longint gap);
+    longint line = set_line(ReplayBank, 200 + round, 0);
+    longint stream[ReplayStream];
+    int     head;
+    int     cqid[ReplayStream];
+    longint start;
+    longint first_b;
+    longint chained_b;
+    int     n = 0;
+    string  what = $sformatf("round %0d, last half of the head %0d cycles into the stream",
+                             round, offset);
+
+    u_host.hold(line, 1'b1);
+    write(0, mk(1, line * LineBytes + 8, 0, 3), 1'b0);
+    wait_head(line, head);
+    write(1, mk(2, line * LineBytes + 40, 0, 3), 1'b0);
+    for (int i = 0; i < ReplayStream; i++) begin
+      stream[i] = set_line(ReplayBank, 100 + i, round);
+      u_host.hold(stream[i], 1'b1);
+      write(2 + i % 2, mk(i % 16, stream[i] * LineBytes + 8, 0, 3), 1'b0);
+    end
+    for (int i = 0; i < ReplayStream; i++) begin
+      wait_head(stream[i], cqid[i]);
+      u_host.script_grant(cqid[i], MesiE);
+    end
+    u_host.script_grant(head, MesiE);
+    u_host.script_go(head);
+    u_host.script_half(head, 0);
+    clocks(30);
+    check(u_host.count_op(line, D2hRdOwn) == 1, $sformatf("%s: the chained write sent %s", what,
+                                                          "a request"));
+
+    // one half per cycle, GO withheld, so no stream tracker completes
+    start = cycle;
+    for (int t = 0; t < 2 * ReplayStream; t++) begin
+      u_host.script_half(cqid[t / 2], t % 2);
+      if (t == offset) u_host.script_half(head, 1);
+      clocks(1);
+    end
+    first_b   = replay_b_after(0, 1, start);
+    chained_b = replay_b_after(1, 2, start);
+    while (chained_b < 0) begin
+      clocks(1);
+      chained_b = replay_b_after(1, 2, start);
+      if (++n > 3000) finish_test($sformatf("%s: the chained write did not complete", what));
+    end
+    first_b = replay_b_after(0, 1, start);
+    gap = chained_b - first_b;
+    $display("replay_stream: %s, head B at %0d, chained B %0d cycles later, stream ends at %0d",
+             what, first_b - start, gap, 2 * ReplayStream);
+    check(first_b >= 0, $sformatf("%s: the head write did not complete", what));
+    check(gap <= ReplayLimit, $sformatf("%s: chained write completed %0d cycles after the head, %s",
+                                        what, gap, $sformatf("limit %0d", ReplayLimit)));
+    check(u_host.count_op(line, D2hRdOwn) == 1 && u_host.count_op(line, D2hRdOwnNoData) == 0,
+          $sformatf("%s: the chained write did not replay on the owned line", what));
+
+    for (int i = 0; i < ReplayStream; i++) begin
+      u_host.script_go(cqid[i]);
+      u_host.hold(stream[i], 1'b0);
+    end
+    u_host.hold(line, 1'b0);
+    wait_idle();
+    check(race_errors() == 0, $sformatf("%s: a write completed with SLVERR", what));
+    read(0, mk(3, line * LineBytes));
+    for (int i = 0; i < ReplayStream; i++) read(1 + i % 3, mk(i % 16, stream[i] * LineBytes));
+    wait_idle();
+  endtask
+
+  task automatic test_wait_replay_stream();
+    longint worst = 0;
+    longint gap;
+    wait_init();
+    all_ports_quiet();
+    for (int r = 0; r < ReplayOffsets; r++) begin
+      replay_round(r, ReplayOffset[r], gap);
+      if (gap > worst) worst = gap;
+    end
+    $display("replay_stream: worst %0d cycles from the head's B to the chained write's B, %s",
+             worst, $sformatf("limit %0d", ReplayLimit));
+  endtask
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+
+  `HWD_TEST("wait_park_pairs", test_wait_park_pairs())
+  `HWD_TEST("wait_park_groups", test_wait_park_groups())
+  `HWD_TEST("wait_lane_position", test_wait_lane_position())
+  `HWD_TEST("wait_replay_stream", test_wait_replay_stream())
+
+  localparam string WaitTestNames = {
+    " wait_park_pairs wait_park_groups wait_lane_position wait_replay_stream "
+  };
