@@ -494,6 +494,33 @@ void ref_cmp(int cqid, long long t) {
 }
 
 /* ===========================================================================
+ * Victim entries
+ * ===========================================================================
+ */
+
+/* Response to a snoop that finds the line's victim entry, by the victim
+ * tables, or -1 when no entry of the line is live. A pulled or taken entry
+ * answers RspIHitI. Any other entry answers from its state, and SnpData and
+ * SnpInv take the line from it, so a later snoop before the WritePull finds
+ * it taken. */
+static int victim_rsp(const line_t *l, int op) {
+  if (!l->evict_live) return -1;
+  if (l->evict_pulled || l->evict_taken) return RSP_I_HIT_I;
+  if (l->evict_op == OP_DIRTY_EVICT) return op == SNP_CUR ? RSP_V_FWD_V : RSP_I_FWD_M;
+  return op == SNP_CUR ? RSP_V_HIT_V : RSP_I_HIT_SE;
+}
+
+int ref_victim_rsp(long long line, int op) { return victim_rsp(find_line(line), op); }
+
+/* Byte enables of the pull data of the line's live entry: none once a snoop
+ * took the line, all 64 otherwise. */
+long long ref_victim_pull_be(long long line) {
+  line_t *l = find_line(line);
+  if (!l->evict_live) report("pull byte enables asked for line 0x%llx with no eviction", line, 0, 0);
+  return l->evict_taken ? 0 : -1;
+}
+
+/* ===========================================================================
  * Snoops
  * ===========================================================================
  */
@@ -521,6 +548,14 @@ int ref_snoop_rsp(int uqid, int rsp, long long t) {
   int victim = (l->evict_live && !l->evict_pulled && !l->evict_taken) ||
                (!l->evict_live && l->perm == PERM_EM);
   int legal;
+
+  /* A snoop sent after the eviction request left the block can only find the
+   * entry. An earlier one may have been decided from the cache. */
+  int table = victim_rsp(l, s->op);
+  if (table >= 0 && s->start > l->evict_start && rsp != table)
+    report("response %lld for line 0x%llx differs from the victim tables, which give %lld", rsp,
+           s->line, table);
+
   switch (s->op) {
     case SNP_DATA:
       legal = rsp == RSP_I_HIT_I || rsp == RSP_S_HIT_SE || rsp == RSP_S_FWD_M ||

@@ -466,6 +466,46 @@ module hwd_tb_host
   endfunction
 
   // ===========================================================================
+  // Messages ahead of their credit
+  // ===========================================================================
+
+  // An armed message is driven from the middle of a cycle in which its credit
+  // output pulses while the host holds no credit on that channel or lane, so
+  // the block sees it one cycle before the pulse's credit may be used. The
+  // index is that of h2d_cred, and the message is sent once.
+  h2d_req_t  early_req;
+  h2d_rsp_t  early_rsp;
+  h2d_data_t early_data;
+  bit        early_armed[4];
+  longint    early_at[4];
+
+  always @(negedge clk_i) begin
+    if (rst_ni) begin
+      if (early_armed[ChReq] && h2d_req_credit_i && h2d_cred[ChReq] == 0 && !h2d_req_valid_o) begin
+        h2d_req_valid_o    <= 1'b1;
+        h2d_req_o          <= early_req;
+        early_armed[ChReq] = 1'b0;
+        early_at[ChReq]    = cycle;
+      end
+      if (early_armed[ChRsp] && h2d_rsp_credit_i && h2d_cred[ChRsp] == 0 && !h2d_rsp_valid_o) begin
+        h2d_rsp_valid_o    <= 1'b1;
+        h2d_rsp_o          <= early_rsp;
+        early_armed[ChRsp] = 1'b0;
+        early_at[ChRsp]    = cycle;
+      end
+      for (int l = 0; l < NumDataLanes; l++) begin
+        if (early_armed[ChLane+l] && h2d_data_credit_i[l] && h2d_cred[ChLane+l] == 0 &&
+            !h2d_data_valid_o[l]) begin
+          h2d_data_valid_o[l]   <= 1'b1;
+          h2d_data_o[l]         <= early_data;
+          early_armed[ChLane+l] = 1'b0;
+          early_at[ChLane+l]    = cycle;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Cycle
   // ===========================================================================
 

@@ -349,6 +349,7 @@ module hwd_tb_top;
   `include "hwd_tb_tests_resend.svh"
   `include "hwd_tb_tests_axi.svh"
   `include "hwd_tb_tests_sweep.svh"
+  `include "hwd_tb_tests_edge.svh"
 
   // ===========================================================================
   // Test selection
@@ -384,7 +385,8 @@ module hwd_tb_top;
   function automatic bit known_test(string name);
     string key   = {" ", name, " "};
     string names = {TestNames, RaceTestNames, PeriphTestNames, OwnTestNames, BoundTestNames,
-                    WaysTestNames, ResendTestNames, AxiTestNames, SweepTestNames};
+                    WaysTestNames, ResendTestNames, AxiTestNames, SweepTestNames,
+                    EdgeTestNames};
     for (int i = 0; i + key.len() <= names.len(); i++)
       if (names.substr(i, i + key.len() - 1) == key) return 1'b1;
     return 1'b0;
