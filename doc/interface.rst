@@ -575,6 +575,34 @@ SnpInv     RspIHitSE, taken    RspIFwdM and data, taken  RspIHitI
 SnpCur     RspVHitV            RspVFwdV and data         RspIHitI
 =========  ==================  ========================  ===================
 
+The host may snoop a victim entry again once it has received the response and
+any data of the earlier snoop, up to the WritePull (host rules 1 and 3). An S
+line is dropped at eviction and never enters the victim buffer, so only E and
+M entries are snooped. SnpData and SnpInv take the line from the entry, and
+SnpCur leaves it in place. A taken entry answers every later snoop with
+RspIHitI, and an entry not taken answers by the victim table above. The
+second snoop's response and the byte enables of the pull data that follows
+the WritePull are listed below. Forwarded data is the line as it was
+evicted. In every row the host's Cmp after the pull data frees the entry. A
+third or later snoop before the WritePull is answered in the same way, from
+whether any earlier snoop took the line.
+
+=====  ===========  ============  ==========================  ===============
+Entry  First snoop  Second snoop  Second response             Pull byte
+                                                              enables
+=====  ===========  ============  ==========================  ===============
+E      SnpData      any           RspIHitI                    none
+E      SnpInv       any           RspIHitI                    none
+E      SnpCur       SnpData       RspIHitSE, taken            none
+E      SnpCur       SnpInv        RspIHitSE, taken            none
+E      SnpCur       SnpCur        RspVHitV                    all 64
+M      SnpData      any           RspIHitI                    none
+M      SnpInv       any           RspIHitI                    none
+M      SnpCur       SnpData       RspIFwdM and data, taken    none
+M      SnpCur       SnpInv        RspIFwdM and data, taken    none
+M      SnpCur       SnpCur        RspVFwdV and data           all 64
+=====  ===========  ============  ==========================  ===============
+
 A snoop to a line with a live tracker is answered from the line's stable
 state unless the head tracker of that line owns it (section on concurrency),
 in which case the snoop waits for the head to complete and is then answered
@@ -692,6 +720,9 @@ GO-I with a chained successor                  successor replays on I and
                                                sends its own request
 Snoop to a victim entry before WritePull       answered from the entry
                                                (victim table)
+Second snoop to a victim entry before          answered from the entry as
+WritePull                                      the first snoop left it
+                                               (second victim table)
 Snoop to a victim entry after WritePull        RspIHitI
 Eviction and snoop in the same cycle           the snoop finds the victim
                                                entry, never a bare I
