@@ -420,10 +420,15 @@ more than 32 snoops outstanding. H2D Response and H2D Data entries are freed
 without waiting on any D2H channel, on AXI backpressure or on a snoop. Each
 H2D Data lane has its own credits. A half may be sent on either lane.
 
-The block counts the credits the host holds on every H2D channel and lane. A
-message that arrives while the host holds no credit is dropped without
-entering a FIFO, no credit is returned for it, and it is logged
-(``ErrReqCredit``, ``ErrRspCredit`` or ``ErrDataCredit``).
+Each H2D credit output is driven from a register and is high for one cycle
+per credit. The credit of a pulse that is high in cycle ``t`` can be used by a
+message in cycle ``t+1`` or later, never by a message in cycle ``t`` itself.
+The block counts the credits the host holds on every H2D channel and lane,
+each from the cycle after its pulse. A message that arrives while the host
+holds no such credit is dropped without entering a FIFO, no credit is returned
+for it, and it is logged (``ErrReqCredit``, ``ErrRspCredit`` or
+``ErrDataCredit``). This includes a message in the cycle of the pulse that
+would have covered it.
 
 Transaction Flows
 =================

@@ -43,18 +43,16 @@ module hwd_credit_rx_chk #(
   // Reference counts
   // ===========================================================================
 
-  // Credits held by the host, entries in use and credits still owed. A pulse
-  // counts for the host in the cycle it is seen, so a message in that cycle
-  // may use it.
+  // Credits held by the host, entries in use and credits still owed. The
+  // host may use a pulse's credit from the next cycle on, so a message in the
+  // cycle of the pulse finds only the credits of earlier pulses.
   logic [CountW-1:0] host_q;
-  logic [CountW-1:0] host_now;
   logic [CountW-1:0] used_q;
   logic [CountW-1:0] owed_now;
   logic              init_done_q;
   logic              owing_q;
 
-  assign host_now = host_q + CountW'(credit);
-  assign owed_now = CountW'(Depth) - host_now - used_q;
+  assign owed_now = CountW'(Depth) - host_q - CountW'(credit) - used_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -63,7 +61,7 @@ module hwd_credit_rx_chk #(
       init_done_q <= 1'b0;
       owing_q     <= 1'b0;
     end else begin
-      host_q      <= host_now - CountW'(accept);
+      host_q      <= host_q + CountW'(credit) - CountW'(accept);
       used_q      <= used_q + CountW'(accept) - CountW'(free_i);
       init_done_q <= init_done_i;
       owing_q     <= (owed_now != 0);
@@ -84,10 +82,10 @@ module hwd_credit_rx_chk #(
   always_comb begin
     if (rst_ni) begin
       // never more credits out than entries
-      assert (host_now + used_q <= CountW'(Depth));
+      assert (host_q + CountW'(credit) + used_q <= CountW'(Depth));
 
-      // a message is taken exactly when the host holds a credit
-      assert (accept == (msg_valid_i && (host_now != 0)));
+      // a message is taken exactly when an earlier pulse left the host a credit
+      assert (accept == (msg_valid_i && (host_q != 0)));
 
       // no pulse before init done
       assert (!credit || init_done_q);

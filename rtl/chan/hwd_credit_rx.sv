@@ -29,10 +29,11 @@ module hwd_credit_rx #(
   assign give   = init_done_i && (owed_q != '0);
   assign owed_d = owed_q - CountW'(give) + CountW'(free_i);
 
-  // A credit counts as held by the host from the cycle its pulse is driven,
-  // so a message sent in that same cycle is accepted.
+  // The host may use a credit from the cycle after its pulse, so the pulse on
+  // credit_q joins the host count only at the next edge. A message in the
+  // cycle of the pulse finds the count without it.
   assign accept_o = msg_valid_i && (host_q != '0);
-  assign host_d   = host_q + CountW'(give) - CountW'(accept_o);
+  assign host_d   = host_q + CountW'(credit_q) - CountW'(accept_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -48,8 +49,31 @@ module hwd_credit_rx #(
 
   assign credit_o = credit_q;
 
-  `HWD_ASSERT(a_credit_total, 32'(owed_q) + 32'(host_q) <= Depth, clk_i, rst_ni)
-  `HWD_ASSERT(a_free_bounded, free_i |-> 32'(owed_q) + 32'(host_q) < Depth, clk_i, rst_ni)
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HWD_ASSERT(a_credit_total, 32'(owed_q) + 32'(host_q) + 32'(credit_q) <= Depth, clk_i,
+              rst_ni)
+  `HWD_ASSERT(a_free_bounded, free_i |-> 32'(owed_q) + 32'(host_q) + 32'(credit_q) < Depth,
+              clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_msg_valid_known, msg_valid_i, clk_i, rst_ni)
+
+  // credits from pulses of earlier cycles, counted from the ports alone
+`ifndef SYNTHESIS
+  logic [CountW-1:0] earlier_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      earlier_q <= '0;
+    end else begin
+      earlier_q <= earlier_q + CountW'(credit_o) - CountW'(accept_o);
+    end
+  end
+
+  `HWD_ASSERT(a_accept_earlier_pulse, accept_o |-> earlier_q != '0, clk_i, rst_ni)
+  `HWD_ASSERT(a_refuse_without_credit, msg_valid_i && (earlier_q != '0) |-> accept_o, clk_i,
+              rst_ni)
+`endif
 
 endmodule
