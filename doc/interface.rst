@@ -654,8 +654,48 @@ A request is refused inside the bank when no tracker is free in the bank, all
 or a flush is active and the line is in its range. A refused request is
 retried in order once a tracker retires, a victim entry frees, a busy way
 frees or a flush ends. Refusals are not visible at the AXI ports other than as
-latency. Each port keeps four refused requests per bank. When that list is
-full the port stops issuing to that bank only.
+latency. Each port keeps four refused requests per bank. While that list is
+full the port issues no new request to that bank, and later lines for the
+bank wait inside the port (section on AXI port acceptance).
+
+AXI port acceptance
+-------------------
+
+Each port queues up to two AR bursts and two AW bursts. The burst at the head
+of the AR queue is split into one line request per cycle, and each line takes
+a read buffer line as it is split. W beats are taken in AW order for the burst
+at the head of the AW queue, and each line takes a write buffer line at its
+first beat. A line request then goes to its bank. When the bank cannot take
+it, because the bank's retry list is full or its queue in the port is not yet
+drained, the line waits inside the port behind the earlier lines of that bank.
+Lines of other banks pass it, and the split and the W beats never wait for a
+bank. The conditions for the AXI ready signals after initialization are listed
+below.
+
+=============  ==============================================================
+Signal         High when
+=============  ==============================================================
+AR ready       fewer than two bursts are in the AR queue
+AW ready       fewer than two bursts are in the AW queue and fewer than 32
+               write bursts are held
+W ready        an AW burst is queued, and a write buffer line is free when
+               the beat is the first of a line
+=============  ==============================================================
+
+The head AR burst leaves the queue in the cycle its last line is split, and a
+line is split only while a read buffer line is free. AR ready therefore falls
+only while the split works through the bursts ahead, or while all 64 read
+lines are held, and it rises again in the cycle after the head burst's last
+line is split. A read line is held from its split until the line's request is
+done and its last beat has entered the port's R output queue of three beats.
+A write line is held from its first W beat until its request is done, and a
+write burst from its AW handshake to its B handshake.
+
+Requests refused by one bank, however many, stop the port only through the
+lines they hold. The port keeps accepting AR, AW and W for every bank until
+the read lines, write lines or write bursts above run out. Once the bank takes
+the waiting lines and they complete, the port resumes by itself, and the
+master needs to do nothing other than take R and B as usual.
 
 Snoops against trackers
 -----------------------
