@@ -305,6 +305,14 @@ end of a request, and a read is returned only when its done and all its data
 are in. Lines come from the data array at D2 and halves come from the tracker
 slice, and each consumer takes only the lines addressed to it.
 
+Inside the port each bank has a queue of four reads and four writes in front
+of its retry list. A line whose bank queue is full is linked into a wait list
+for that bank, and the list drains into the queue in order ahead of newer
+lines of the bank. The lists are indexed by read or write buffer line, so
+they hold every line the port can have and never fill. The line split and the
+W beats therefore never wait for a bank, and a bank that refuses for a long
+time holds back only its own lines and the buffer lines they occupy.
+
 Write resend
 ------------
 

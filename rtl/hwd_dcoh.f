@@ -10,6 +10,7 @@ ${HWD_ROOT}/rtl/axi/hwd_axi_free.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_order.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_step.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_fill_land.sv
+${HWD_ROOT}/rtl/axi/hwd_axi_spill.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_rd_split.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_rd_buf.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_wr.sv

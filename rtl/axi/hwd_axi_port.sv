@@ -86,7 +86,6 @@ module hwd_axi_port
   logic                rd_line_valid;
   bank_t               rd_line_bank;
   line_req_t           rd_line;
-  logic [NumBanks-1:0] rd_line_ready;
 
   hwd_axi_rd_split u_rd_split (
     .clk_i           (clk_i),
@@ -102,8 +101,7 @@ module hwd_axi_port
     .rb_line_o       (rb_line),
     .line_valid_o    (rd_line_valid),
     .line_bank_o     (rd_line_bank),
-    .line_o          (rd_line),
-    .line_ready_i    (rd_line_ready)
+    .line_o          (rd_line)
   );
 
   hwd_axi_rd_buf #(
@@ -135,7 +133,6 @@ module hwd_axi_port
   logic                wr_line_valid;
   bank_t               wr_line_bank;
   line_req_t           wr_line;
-  logic [NumBanks-1:0] wr_line_ready;
   logic                wb_read;
   buf_idx_t            wb_read_idx;
   line_t               wb_data;
@@ -157,13 +154,51 @@ module hwd_axi_port
     .line_valid_o (wr_line_valid),
     .line_bank_o  (wr_line_bank),
     .line_o       (wr_line),
-    .line_ready_i (wr_line_ready),
     .done_valid_i (done_valid_i),
     .done_i       (done_i),
     .rd_valid_i   (wb_read),
     .rd_idx_i     (wb_read_idx),
     .rd_data_o    (wb_data),
     .rd_be_o      (wb_be)
+  );
+
+  // ===========================================================================
+  // Bank wait lists
+  // ===========================================================================
+
+  // Lines that their bank cannot take wait here, so a bank that refuses for a
+  // long time never holds back the split or the W beats of other banks.
+  logic      [NumBanks-1:0] rd_bank_valid;
+  logic      [NumBanks-1:0] rd_bank_ready;
+  line_req_t [NumBanks-1:0] rd_bank_line;
+  logic      [NumBanks-1:0] wr_bank_valid;
+  logic      [NumBanks-1:0] wr_bank_ready;
+  line_req_t [NumBanks-1:0] wr_bank_line;
+
+  hwd_axi_spill #(
+    .NumEntries (RdBufLines)
+  ) u_rd_spill (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (rd_line_valid),
+    .in_bank_i   (rd_line_bank),
+    .in_i        (rd_line),
+    .out_valid_o (rd_bank_valid),
+    .out_ready_i (rd_bank_ready),
+    .out_o       (rd_bank_line)
+  );
+
+  hwd_axi_spill #(
+    .NumEntries (WrBufLines)
+  ) u_wr_spill (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (wr_line_valid),
+    .in_bank_i   (wr_line_bank),
+    .in_i        (wr_line),
+    .out_valid_o (wr_bank_valid),
+    .out_ready_i (wr_bank_ready),
+    .out_o       (wr_bank_line)
   );
 
   // ===========================================================================
@@ -178,12 +213,12 @@ module hwd_axi_port
     hwd_axi_bank_q u_bank_q (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .rd_valid_i   (rd_line_valid && (rd_line_bank == bank_t'(b))),
-      .rd_ready_o   (rd_line_ready[b]),
-      .rd_i         (rd_line),
-      .wr_valid_i   (wr_line_valid && (wr_line_bank == bank_t'(b))),
-      .wr_ready_o   (wr_line_ready[b]),
-      .wr_i         (wr_line),
+      .rd_valid_i   (rd_bank_valid[b]),
+      .rd_ready_o   (rd_bank_ready[b]),
+      .rd_i         (rd_bank_line[b]),
+      .wr_valid_i   (wr_bank_valid[b]),
+      .wr_ready_o   (wr_bank_ready[b]),
+      .wr_i         (wr_bank_line[b]),
       .wb_rd_req_o  (load_req[b]),
       .wb_rd_idx_o  (load_idx[b]),
       .wb_rd_gnt_i  (load_gnt[b]),

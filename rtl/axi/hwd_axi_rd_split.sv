@@ -21,11 +21,10 @@ module hwd_axi_rd_split
   output logic                rb_alloc_o,
   output rd_line_t            rb_line_o,
 
-  // line to its bank queue
+  // line to its bank, never held back
   output logic                line_valid_o,
   output bank_t               line_bank_o,
-  output line_req_t           line_o,
-  input  logic [NumBanks-1:0] line_ready_i
+  output line_req_t           line_o
 );
 
   `include "hwd_assert.svh"
@@ -111,7 +110,7 @@ module hwd_axi_rd_split
   assign line_o.buf_idx = rb_free_idx_i;
   assign line_o.addr    = addr[AddrW-1:LineOffW];
 
-  assign take     = line_valid_o && line_ready_i[line_bank_o];
+  assign take     = line_valid_o;
   assign head_pop = take && last;
 
   assign rb_alloc_o          = take;

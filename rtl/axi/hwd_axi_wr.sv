@@ -20,11 +20,10 @@ module hwd_axi_wr
   input  logic                                 b_ready_i,
   output axi_b_t                               b_o,
 
-  // complete lines to the bank queues
+  // complete lines to their banks, never held back
   output logic                                 line_valid_o,
   output bank_t                                line_bank_o,
   output line_req_t                            line_o,
-  input  logic       [NumBanks-1:0]            line_ready_i,
 
   input  logic       [NumBanks-1:0]            done_valid_i,
   input  bank_done_t [NumBanks-1:0]            done_i,
@@ -177,11 +176,10 @@ module hwd_axi_wr
   assign line_last  = (line_left == BeatCntW'(1));
   assign burst_last = line_last && (burst_left == '0);
 
-  // W waits for its AW, a free line at a line start and queue room at a line end
+  // W waits for its AW and a free line at a line start
   assign w_ready_o = init_done_i && head_valid &&
                      (!opening || wb_free_valid) &&
-                     (burst_open_q || bt_free_valid) &&
-                     (!line_last || line_ready_i[addr_bank(line_addr)]);
+                     (burst_open_q || bt_free_valid);
   assign beat      = w_valid_i && w_ready_o;
   assign wb_alloc  = beat && opening;
   assign bt_alloc  = beat && !burst_open_q;
