@@ -29,6 +29,7 @@ ${HWD_ROOT}/rtl/trk/hwd_trk_rr.sv
 ${HWD_ROOT}/rtl/trk/hwd_trk_rx.sv
 ${HWD_ROOT}/rtl/trk/hwd_trk_sched.sv
 ${HWD_ROOT}/rtl/trk/hwd_trk_slice.sv
+${HWD_ROOT}/rtl/vb/hwd_victim_offer.sv
 ${HWD_ROOT}/rtl/vb/hwd_victim_buf.sv
 ${HWD_ROOT}/rtl/snp/hwd_snoop_age.sv
 ${HWD_ROOT}/rtl/snp/hwd_snoop_dbuf.sv
