@@ -79,12 +79,16 @@ module hwd_axi_spill
     end
   end
 
-  // payload only, at most one line joins per cycle
+  // Payload only, at most one line joins per cycle. The tail of an empty list
+  // is stale and may by now sit in another bank's list, so its link is left
+  // alone.
   always_ff @(posedge clk_i) begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (join_list[b]) begin
         entry_q[in_i.buf_idx] <= in_i;
-        next_q[tail_q[b]]     <= in_i.buf_idx;
+      end
+      if (join_list[b] && waiting[b]) begin
+        next_q[tail_q[b]] <= in_i.buf_idx;
       end
     end
   end
@@ -127,6 +131,7 @@ module hwd_axi_spill
   for (genvar b = 0; b < NumBanks; b++) begin : g_check
     `HWD_ASSERT_STABLE(a_out_held, out_valid_o[b], out_ready_i[b], out_o[b], clk_i, rst_ni)
     `HWD_ASSERT(a_head_listed, waiting[b] |-> listed_q[head_q[b]], clk_i, rst_ni)
+    `HWD_ASSERT(a_tail_listed, waiting[b] |-> listed_q[tail_q[b]], clk_i, rst_ni)
     `HWD_ASSERT(a_out_bank, out_valid_o[b] |-> addr_bank(out_o[b].addr) == bank_t'(b), clk_i,
                 rst_ni)
   end
