@@ -420,10 +420,15 @@ more than 32 snoops outstanding. H2D Response and H2D Data entries are freed
 without waiting on any D2H channel, on AXI backpressure or on a snoop. Each
 H2D Data lane has its own credits. A half may be sent on either lane.
 
-The block counts the credits the host holds on every H2D channel and lane. A
-message that arrives while the host holds no credit is dropped without
-entering a FIFO, no credit is returned for it, and it is logged
-(``ErrReqCredit``, ``ErrRspCredit`` or ``ErrDataCredit``).
+Each H2D credit output is driven from a register and is high for one cycle
+per credit. The credit of a pulse that is high in cycle ``t`` can be used by a
+message in cycle ``t+1`` or later, never by a message in cycle ``t`` itself.
+The block counts the credits the host holds on every H2D channel and lane,
+each from the cycle after its pulse. A message that arrives while the host
+holds no such credit is dropped without entering a FIFO, no credit is returned
+for it, and it is logged (``ErrReqCredit``, ``ErrRspCredit`` or
+``ErrDataCredit``). This includes a message in the cycle of the pulse that
+would have covered it.
 
 Transaction Flows
 =================
@@ -575,6 +580,34 @@ SnpInv     RspIHitSE, taken    RspIFwdM and data, taken  RspIHitI
 SnpCur     RspVHitV            RspVFwdV and data         RspIHitI
 =========  ==================  ========================  ===================
 
+The host may snoop a victim entry again once it has received the response and
+any data of the earlier snoop, up to the WritePull (host rules 1 and 3). An S
+line is dropped at eviction and never enters the victim buffer, so only E and
+M entries are snooped. SnpData and SnpInv take the line from the entry, and
+SnpCur leaves it in place. A taken entry answers every later snoop with
+RspIHitI, and an entry not taken answers by the victim table above. The
+second snoop's response and the byte enables of the pull data that follows
+the WritePull are listed below. Forwarded data is the line as it was
+evicted. In every row the host's Cmp after the pull data frees the entry. A
+third or later snoop before the WritePull is answered in the same way, from
+whether any earlier snoop took the line.
+
+=====  ===========  ============  ==========================  ===============
+Entry  First snoop  Second snoop  Second response             Pull byte
+                                                              enables
+=====  ===========  ============  ==========================  ===============
+E      SnpData      any           RspIHitI                    none
+E      SnpInv       any           RspIHitI                    none
+E      SnpCur       SnpData       RspIHitSE, taken            none
+E      SnpCur       SnpInv        RspIHitSE, taken            none
+E      SnpCur       SnpCur        RspVHitV                    all 64
+M      SnpData      any           RspIHitI                    none
+M      SnpInv       any           RspIHitI                    none
+M      SnpCur       SnpData       RspIFwdM and data, taken    none
+M      SnpCur       SnpInv        RspIFwdM and data, taken    none
+M      SnpCur       SnpCur        RspVFwdV and data           all 64
+=====  ===========  ============  ==========================  ===============
+
 A snoop to a line with a live tracker is answered from the line's stable
 state unless the head tracker of that line owns it (section on concurrency),
 in which case the snoop waits for the head to complete and is then answered
@@ -621,8 +654,48 @@ A request is refused inside the bank when no tracker is free in the bank, all
 or a flush is active and the line is in its range. A refused request is
 retried in order once a tracker retires, a victim entry frees, a busy way
 frees or a flush ends. Refusals are not visible at the AXI ports other than as
-latency. Each port keeps four refused requests per bank. When that list is
-full the port stops issuing to that bank only.
+latency. Each port keeps four refused requests per bank. While that list is
+full the port issues no new request to that bank, and later lines for the
+bank wait inside the port (section on AXI port acceptance).
+
+AXI port acceptance
+-------------------
+
+Each port queues up to two AR bursts and two AW bursts. The burst at the head
+of the AR queue is split into one line request per cycle, and each line takes
+a read buffer line as it is split. W beats are taken in AW order for the burst
+at the head of the AW queue, and each line takes a write buffer line at its
+first beat. A line request then goes to its bank. When the bank cannot take
+it, because the bank's retry list is full or its queue in the port is not yet
+drained, the line waits inside the port behind the earlier lines of that bank.
+Lines of other banks pass it, and the split and the W beats never wait for a
+bank. The conditions for the AXI ready signals after initialization are listed
+below.
+
+=============  ==============================================================
+Signal         High when
+=============  ==============================================================
+AR ready       fewer than two bursts are in the AR queue
+AW ready       fewer than two bursts are in the AW queue and fewer than 32
+               write bursts are held
+W ready        an AW burst is queued, and a write buffer line is free when
+               the beat is the first of a line
+=============  ==============================================================
+
+The head AR burst leaves the queue in the cycle its last line is split, and a
+line is split only while a read buffer line is free. AR ready therefore falls
+only while the split works through the bursts ahead, or while all 64 read
+lines are held, and it rises again in the cycle after the head burst's last
+line is split. A read line is held from its split until the line's request is
+done and its last beat has entered the port's R output queue of three beats.
+A write line is held from its first W beat until its request is done, and a
+write burst from its AW handshake to its B handshake.
+
+Requests refused by one bank, however many, stop the port only through the
+lines they hold. The port keeps accepting AR, AW and W for every bank until
+the read lines, write lines or write bursts above run out. Once the bank takes
+the waiting lines and they complete, the port resumes by itself, and the
+master needs to do nothing other than take R and B as usual.
 
 Snoops against trackers
 -----------------------
@@ -692,6 +765,9 @@ GO-I with a chained successor                  successor replays on I and
                                                sends its own request
 Snoop to a victim entry before WritePull       answered from the entry
                                                (victim table)
+Second snoop to a victim entry before          answered from the entry as
+WritePull                                      the first snoop left it
+                                               (second victim table)
 Snoop to a victim entry after WritePull        RspIHitI
 Eviction and snoop in the same cycle           the snoop finds the victim
                                                entry, never a bare I

@@ -10,6 +10,7 @@ ${HWD_ROOT}/rtl/axi/hwd_axi_free.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_order.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_step.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_fill_land.sv
+${HWD_ROOT}/rtl/axi/hwd_axi_spill.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_rd_split.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_rd_buf.sv
 ${HWD_ROOT}/rtl/axi/hwd_axi_wr.sv
@@ -29,6 +30,7 @@ ${HWD_ROOT}/rtl/trk/hwd_trk_rr.sv
 ${HWD_ROOT}/rtl/trk/hwd_trk_rx.sv
 ${HWD_ROOT}/rtl/trk/hwd_trk_sched.sv
 ${HWD_ROOT}/rtl/trk/hwd_trk_slice.sv
+${HWD_ROOT}/rtl/vb/hwd_victim_offer.sv
 ${HWD_ROOT}/rtl/vb/hwd_victim_buf.sv
 ${HWD_ROOT}/rtl/snp/hwd_snoop_age.sv
 ${HWD_ROOT}/rtl/snp/hwd_snoop_dbuf.sv
