@@ -676,10 +676,10 @@ module hwd_dcoh
     assign h2d_depth[2+l]    = H2dCntW'(H2dLaneDepth);
   end
 
-  // a credit pulse may be used by a message in the same cycle
+  // a credit is usable from the cycle after its pulse
   always_comb begin
     for (int unsigned c = 0; c < NumH2d; c++) begin
-      h2d_accept[c] = h2d_valid[c] && ((h2d_host_q[c] != '0) || h2d_credit[c]);
+      h2d_accept[c] = h2d_valid[c] && (h2d_host_q[c] != '0);
     end
   end
 
