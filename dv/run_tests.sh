@@ -26,13 +26,49 @@ opt="${HWD_TEST_OPT:--O0}"
 # simulator that stops advancing, and it counts as a failure.
 timeout_s="${HWD_TEST_TIMEOUT:-300}"
 
-# HWD_TEST_COVERAGE holds extra Verilator options that instrument the model.
-# When it is set, every test writes its coverage data to cov/NAME.SEED.dat.
+# HWD_TEST_COVERAGE holds the Verilator coverage options (for example
+# --coverage-line --coverage-user). When it is set, every test writes its
+# coverage data to cov/NAME.SEED.dat, and cov/stamp names the sources and
+# options the data belongs to.
 coverage="${HWD_TEST_COVERAGE:-}"
 
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
 start_s="$(date +%s)"
+
+# -----------------------------------------------------------------------------
+# Coverage hook
+# -----------------------------------------------------------------------------
+
+# The testbench and the macro models are left uninstrumented, except for the
+# bound cover modules. The stamp is a hash of every source the model is built
+# from, the test list and the options.
+source_stamp() {
+  (cd "$root" && find dv/tb dv/ref dv/tests -type f | LC_ALL=C sort | xargs sha256sum
+   cd "$HWD_ROOT" && find rtl -type f | LC_ALL=C sort | xargs sha256sum
+   echo "$coverage") | sha256sum | cut -d' ' -f1
+}
+
+# HWD_TEST_STAMP_ONLY=1 prints the stamp the options would give and stops.
+if [ "${HWD_TEST_STAMP_ONLY:-0}" = 1 ]; then
+  source_stamp
+  exit 0
+fi
+
+instrument=""
+rm -rf "$build/cov"
+if [ -n "$coverage" ]; then
+  mkdir -p "$build/cov"
+  {
+    echo '`verilator_config'
+    for file in hwd_tb_pkg.sv hwd_tb_axi.sv hwd_tb_host.sv hwd_tb_top.sv 'hwd_tb_tests*.svh'; do
+      echo "coverage_off -file \"$root/dv/tb/$file\""
+    done
+    echo "coverage_off -file \"$HWD_ROOT/rtl/macros/*\""
+  } > "$build/coverage.vlt"
+  instrument="$coverage $build/coverage.vlt"
+  stamp="$(source_stamp)"
+fi
 
 # -----------------------------------------------------------------------------
 # Build
@@ -47,13 +83,14 @@ fi
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --top-module hwd_tb_top -Mdir "$build/obj" -o Vhwd_tb -j "$build_jobs" \
     -CFLAGS "$opt" --output-split 20000 --output-split-cfuncs 2000 \
-    --x-assign unique --x-initial unique $coverage \
+    --x-assign unique --x-initial unique $instrument \
     -f "$HWD_ROOT/rtl/macros.f" -f "$HWD_ROOT/rtl/hwd_dcoh.f" \
     +incdir+"$root/dv/tb" \
     "$root/dv/tb/hwd_tb_pkg.sv" \
     "$root/dv/tb/hwd_tb_axi.sv" \
     "$root/dv/tb/hwd_tb_host.sv" \
     "$root/dv/tb/hwd_tb_top.sv" \
+    "$root/dv/tb/hwd_tb_cover.sv" \
     "$root/dv/ref/hwd_ref.c" > "$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
   echo "testbench build failed"
@@ -126,8 +163,6 @@ run_one() {
 }
 
 rm -f "$build"/result.*
-rm -rf "$build/cov"
-[ -n "$coverage" ] && mkdir -p "$build/cov"
 for i in "${!names[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
@@ -167,6 +202,12 @@ for i in "${!names[@]}"; do
     fi
   fi
 done
+
+# The stamp is written last, so data of an interrupted run is never taken for
+# a finished one.
+if [ -n "$coverage" ]; then
+  printf '%s\n' "$stamp" "${names[*]}" > "$build/cov/stamp"
+fi
 
 echo "top-level build and tests took $(( $(date +%s) - start_s )) s, $jobs tests at a time"
 echo "$passed passed, $failed failed"
