@@ -12,6 +12,8 @@ RTL_F     := rtl/hwd_dcoh.f
 MACRO_F   := rtl/macros.f
 TOP       := hwd_dcoh
 
+COVERAGE_KINDS := --coverage-line --coverage-user
+
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
@@ -45,10 +47,11 @@ elab:
 # -----------------------------------------------------------------------------
 
 # The top-level and unit testbenches build and run side by side, each with
-# its own summary, which is printed once both have finished.
+# its own summary, which is printed once both have finished. The top-level
+# model is instrumented, so its tests also write the data make coverage reads.
 test:
 	@mkdir -p $(BUILD); start=$$(date +%s); \
-	HWD_TEST_JOBS=$(JOBS) bash dv/run_tests.sh $(BUILD)/test > $(BUILD)/test.summary 2>&1 & \
+	HWD_TEST_COVERAGE="$(COVERAGE_KINDS)" HWD_TEST_JOBS=$(JOBS) bash dv/run_tests.sh $(BUILD)/test > $(BUILD)/test.summary 2>&1 & \
 	top_pid=$$!; \
 	bash dv/unit/run_unit.sh $(BUILD)/unit > $(BUILD)/unit.summary 2>&1 & \
 	unit_pid=$$!; \
@@ -60,11 +63,14 @@ test:
 	[ $$top -eq 0 ] && [ $$unit -eq 0 ]
 
 # -----------------------------------------------------------------------------
-# Code coverage of the top-level tests, outside CI
+# Line, branch and functional coverage of the top-level tests
 # -----------------------------------------------------------------------------
 
+# Reads the data of make test when it matches the sources, and otherwise
+# builds and runs the top-level tests itself.
 coverage:
-	bash dv/coverage.sh $(BUILD)/coverage
+	HWD_COVERAGE_KINDS="$(COVERAGE_KINDS)" HWD_COVERAGE_FROM=$(BUILD)/test \
+	  HWD_TEST_JOBS=$(JOBS) HWD_BUILD_JOBS=$(JOBS) bash dv/coverage.sh $(BUILD)/coverage
 
 # -----------------------------------------------------------------------------
 # Mutants of the units in CI
