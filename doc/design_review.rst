@@ -23,6 +23,11 @@ completion merges, was reviewed in the same way, and its findings are rows
 N9 to N12. The change that takes the bank grant off the write replay pick and
 raises a slice's plain resend request while a tracker with a parked snoop
 waits was reviewed in the same way, and its findings are rows N13 to N18.
+Two later changes were reviewed together in the same way: the split tracker
+op stage with parked trackers served oldest first and turns for displaced
+completions, and the bounded host half hold of write replays with the bounded
+host half wait in the fill queue. Their findings are rows N19 to N25, and
+five of them are still open.
 
 2. Findings
 ===========
@@ -372,6 +377,69 @@ unless named as unit tests, and models are those of ``make model``.
        cycle. The comparison is removed and the credit is called the
        landing credit.
      - none needed
+   * - N19
+     - A completion displaced by an urgent one was owed six turns, but the
+       losses the plan allows (three snoop grants, two tag write bubbles and
+       one fill stall in five cycles) can use up all seven offers. The
+       completion then waits as an ordinary candidate behind the rest of the
+       urgent run, about 30 cycles against the stated 16.
+     - Missed bound
+     - Open. The turn is to be kept until the completion is granted and the
+       bound restated at about 20 cycles. Listed in the known issues.
+     - none (found by reading)
+   * - N20
+     - Parked trackers are served in the order of their last GO or half, not
+       of the start of their snoop's budget. Snoops accepted one per cycle on
+       31 older trackers whose data is in, while the plain completions hold
+       the commit lines, pass a younger tracker whose budget has started, and
+       its snoop is answered about 46 cycles after that start.
+     - Missed bound
+     - Open. A tracker's age is to start when it holds both its last GO or
+       half and a parked snoop. Listed in the known issues.
+     - none (found by reading)
+   * - N21
+     - A parked write asks for its resend before its halves are written, so
+       with a backed-up fill lane its completion could read the host half
+       array before the last half lands and forward stale bytes.
+     - Data corruption (claimed)
+     - Not a fault. The early resend only claims a commit line, and the
+       completion is picked only after the fill queue's done pulse of every
+       half. The plan's cycle table now gives the fill wait.
+     - ``wait_lane_position``, ``wait_park_pairs``, ``race_park8``
+   * - N22
+     - The row of three budgets per cycle for 32 parked snoops counts seven
+       fill stalls in a 40-cycle wait, where one stall in five cycles gives
+       eight, so the worst case is 41 to 42 cycles.
+     - Missed bound
+     - Open. Listed in the known issues.
+     - ``wait_park_groups`` (measures 40)
+   * - N23
+     - An H2D Data lane is one FIFO for all four banks. While one bank takes
+       a stream of host halves of one position, its lane writes one half in
+       two cycles and holds back the halves of other banks, so a snoop parked
+       in another bank is answered past 40 cycles.
+     - Missed bound
+     - Open. Per-bank lanes or a second write port of the host half array
+       would remove it. The plan states the behaviour, and it is listed in
+       the known issues.
+     - ``wait_lane_position`` (fails, known issue)
+   * - N24
+     - The host half bound started at the head of a lane, although a half can
+       first wait behind three others, and the snoop budget counted the fill
+       write as one cycle.
+     - Plan wording
+     - The wait is stated from entry into the fill queue, at most 11 cycles
+       in a lane of host halves, and the head bound is asserted.
+     - ``wait_lane_position``
+   * - N25
+     - A fill half that waits for a busy macro asks for a bubble in every
+       cycle, up to three in a row and more when the halves of both lanes
+       want the same macro, so the snoop budget's one fill stall in five
+       cycles does not hold.
+     - Missed bound
+     - Open. The plan states the behaviour, and it is listed in the known
+       issues.
+     - none (found by reading)
 
 3. Protocol models
 ==================
