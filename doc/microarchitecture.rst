@@ -89,6 +89,12 @@ Priority  Op
 5         port requests of the four ports and flush ops, round robin
 ========  ================================================================
 
+A completion takes its turn ahead of snoops after 3 snoop grants made while
+a completion was offered. The count is cleared by a completion grant and
+while no completion is offered, but it is held while an urgent completion is
+offered, so a completion displaced by urgent completions keeps the turns it
+has already waited for.
+
 A completion that a parked snoop waits on also answers that snoop in the
 same pass, so a parked snoop never enters the pipeline a second time. The
 snoop's slot and opcode are recorded in the tracker when it parks, and T2
@@ -311,14 +317,19 @@ Write resend
 A write that takes a tracker needs its line again at completion. The slice
 asks the port for it once the tracker has GO and all expected halves are
 written, or at once for a chained write replay that found the line in E or M.
-The slice picks any free line of the bank's 16-line commit buffer and names
-it in the request (``resend_req_t``). Trackers without a parked snoop hold at
-most 8 lines, so a tracker with a parked snoop always finds a free line, and
-its request carries ``urgent``, which the port serves ahead of other banks'
-resends and its own issue. The port reads the line from its write
-buffer ahead of its own issue and returns it, with the commit line index, to
-the bank's data array, which loads that line and pulses ``commit_loaded``
-with the index. Trackers with a parked snoop are asked for first. A request
+A tracker with a parked snoop asks as soon as its GO and every half have
+arrived, without waiting for the halves to be written, so that the fill write
+runs alongside the resend. A write that got GO-I or an illegal GO state never
+asks. The slice picks any free line of the bank's 16-line commit buffer and
+names it in the request (``resend_req_t``). Trackers without a parked snoop
+hold at most 4 lines, so a tracker with a parked snoop always finds a free
+line, and its request carries ``urgent``, which the port serves ahead of
+other banks' resends and its own issue. The port reads the line from its
+write buffer ahead of its own issue and returns it, with the commit line
+index, to the bank's data array, which loads that line and pulses
+``commit_loaded`` with the index. The slice counts the line as loaded from
+the cycle of the pulse. Trackers with a parked snoop are asked for first,
+oldest first (see the section on the order of parked trackers). A request
 that still waits at the port when a snoop parks on its tracker is raised to
 urgent in place, and so is an offered completion, so a write that replayed on
 E or M and asked for its line before the snoop arrived is served like any
@@ -373,11 +384,15 @@ tracker ahead adds at most 4 cycles.
 
 The slice starts at most one resend per cycle and the round trip from the
 request to the retire of the completion is about 10 cycles (request
-register, port handshake, two cycles in the port, load, slice update, op
-register, A, T1, T2). Eight lines for trackers with parked snoops carry 0.8
-of those completions per cycle in a bank, and all 16 lines carry one per
-cycle when no snoop waits. A port reads one resent line per cycle for all
-four banks, so the rate for writes of one port is one per cycle in total.
+register, port handshake, two cycles in the port, load, op register, A, T1,
+T2). The 12 or more lines left to trackers with parked snoops carry more
+than the one completion per cycle that the bank can grant, so the grants,
+not the lines, limit them. The 4 lines of trackers without a parked snoop
+carry 0.4 completions per cycle in a bank, which is above the rate at which
+misses of a bank complete with the host round trip of the streaming use case
+(64 trackers over about 218 cycles). A port reads one resent line per cycle
+for all four banks, so the rate for writes of one port is one per cycle in
+total.
 
 A tracker completes only after every half that its opcode carries has
 arrived, whatever GO state it got, so no late half can meet a reused index.
@@ -396,7 +411,8 @@ counts). A non-allocating read takes a tracker without a way. It marks nothing
 busy when its line is idle, but it joins the chain when its line is busy, so
 that it cannot return data older than a write committed ahead of it. The slice issues its D2H requests with CQID ``{bank, index}``
 through the shared arbiter and matches GO and halves by index. It offers one
-op at a time, urgent first, then completions, then replays. At T2 the pipeline
+op at a time, in the order given in the section on the tracker op register.
+At T2 the pipeline
 installs the state, queries the slice for a successor and for a parked snoop,
 hands the pointer in the state row over or clears busy, answers the parked
 snoop and pulses retire. Snoops query the head's status (``live``,
@@ -405,32 +421,120 @@ owned head, and the park (``trk_park_t``) records the snoop's slot and
 opcode in the head tracker. A tracker holds at most one parked snoop, because
 the engine presents one snoop per line at a time.
 
-An offered op that is not urgent can wait in the op register for a long
-time, because snoops take every grant ahead of replays and, while the
-bank's snoop queue holds more than 8 snoops, ahead of completions, and a
-read replay also waits for a landing credit of its port. An urgent
-completion of another tracker must not wait behind it. When an urgent
-completion is pending in the slice and the offered op is neither urgent
-nor granted, the slice loads the urgent completion into the op register in
-place of the offered op. The displaced op goes back to its tracker, whose
-state the op register never changes, and is offered again later like any
-other candidate. This is the one exception to the rule that an internal
-request is held until ready. Its payload changes only to an urgent
-completion, and the arbiter and the pipeline take an op only in the cycle
-of its grant, so neither can see the change. An urgent completion therefore
-waits at most one cycle for the op register, and then only for a bubble at
-A, because it has the highest priority at the arbiter and needs no credit.
-It is loaded at the same edge as into an empty register, so a displacement
-costs no cycle.
+Tracker op register
+-------------------
+
+The slice offers its op from the registers below. None of them has a load
+enable from the arbiter's grant, because the grant arrives late in the cycle,
+from the snoop presented to the bank through the slice's address compare and
+the arbiter.
+
+=============  ==============================================================
+Register       Loaded in every cycle with
+=============  ==============================================================
+``held_q``     the offered op, raised or displaced as described below, or the
+               pick when no op is offered
+``next_q``     the pick, which leaves out the tracker of the offered op
+``taken_q``    the grant of the offered op
+=============  ==============================================================
+
+The offered op is ``next_q`` in the cycle after a grant and ``held_q``
+otherwise. A pick is offered in the cycle after it is made, whether the
+stage was empty or its op was granted, so ops can be granted in every cycle
+and no op is offered later than from a single op register. A pick made in a
+cycle in which the offered op is not granted is dropped and made again. The
+grant reaches only ``taken_q``, the tracker table, which marks the granted
+tracker ``TrkComplete`` at the next edge, and the count of the write replay
+rule. A round-robin pointer moves when its pick is offered. The op stage is
+not on the path of a read hit, so an idle hit still takes the 7 cycles of the
+section on stages.
+
+The slice picks in the order below.
+
+=====  ===================================================================
+Order  Candidate
+=====  ===================================================================
+1      displaced completion that is still owed a turn
+2      completion with a parked snoop, oldest first
+3      other completion, round robin
+4      replay, round robin
+=====  ===================================================================
+
+Displaced completions
+---------------------
+
+An offered op that is not urgent can wait for a long time, because snoops
+take every grant ahead of replays and, while the bank's snoop queue holds
+more than 8 snoops, ahead of completions, and a read replay also waits for a
+landing credit of its port. An urgent completion of another tracker must not
+wait behind it. When an urgent completion is pending in the slice and the
+offered op is neither urgent nor granted, ``held_q`` takes the urgent
+completion in place of the offered op. The displaced op goes back to its
+tracker, whose state the op stage never changes. This is the one exception
+to the rule that an internal request is held until ready. Its payload changes
+only to an urgent completion, and the arbiter and the pipeline take an op
+only in the cycle of its grant, so neither can see the change. An urgent
+completion therefore waits at most one cycle for the op stage, and then only
+for a bubble at A, because it has the highest priority at the arbiter and
+needs no credit.
 
 The displacing completion always belongs to another tracker, because the
-pick skips the tracker held in the op register. An offered completion whose
-own tracker gets a parked snoop is raised to urgent in place instead. The
-park shows in the slice's table in the cycle after the snoop parks, and the
-raised op is offered from the cycle after that. The raise goes ahead of a
-displacement. A completion displaced in the cycle its own snoop parks,
-before the park shows in the table, goes back to its tracker and is picked
-again as urgent after the grant of the completion that displaced it.
+pick skips the tracker of the offered op. An offered completion whose own
+tracker gets a parked snoop is raised to urgent in place instead. The park
+shows in the slice's table in the cycle after the snoop parks, and the raised
+op is offered from the cycle after that. The raise goes ahead of a
+displacement. A completion displaced in the cycle its own snoop parks, before
+the park shows in the table, goes back to its tracker and is picked again as
+urgent.
+
+A displaced completion is owed 6 turns. While it is owed a turn it is picked
+ahead of every other candidate, so it is offered again in the cycle after
+the grant of the completion that displaced it. It ranks as a completion at
+the arbiter, and each further displacement uses one turn. After its last
+turn it is an ordinary candidate. A displaced replay is owed no turn.
+
+A displaced completion is granted at most 16 cycles after the cycle in which
+it is first displaced (the first cycle in which another op is offered in its
+place), provided the bank's snoop queue holds no more than 8 snoops in any of
+those cycles. While it waits, only it and urgent completions are offered, so
+no port request, flush op or replay is granted. Each urgent completion is
+granted in the first cycle without a bubble. At each of its own offers the
+completion is granted unless a snoop or a bubble takes the cycle, and the
+arbiter gives it the slot after 3 snoop grants because the count is held
+across urgent grants. Its bubbles are at most two tag writes of ops granted
+before the displacement and one fill stall in five cycles, so it is granted
+by its fifth offer, at most 13 cycles after the displacement. While the
+queue holds more than 8 snoops, no completion without a parked snoop is
+granted, displaced or not. A concurrent assertion in the arbiter checks the
+bound.
+
+The turns cost the bank's completions with a parked snoop at most one cycle
+each, because an offer of the displaced completion that is not granted goes
+to a snoop or is a bubble. A completion is offered in place of urgent
+completions only when none is pending, so a run of urgent completions meets
+at most one displaced completion at its start, and it costs one cycle when no
+snoop waits in the bank's queue.
+
+Order of parked trackers
+------------------------
+
+Trackers with a parked snoop are served oldest first, both at the resend
+pick and at the op pick, so that the snoop whose budget started first is
+answered first. A tracker's age starts in the first cycle in which the
+slice's table shows every GO and half it waits for as arrived: its GO and
+every half taken from H2D Data for a request, or its replay result for a
+write that replayed on E or M. A half counts from the cycle after it is
+taken from its lane, before it is written. The age ends when the tracker's
+op is granted. Trackers whose ages start in the same cycle are served in
+index order.
+
+Every tracker has an age, whether a snoop is parked on it or not, so a snoop
+that parks after its tracker's GO is ordered by the GO it waited on. The ages
+are kept in a 64 x 64 matrix of flops. In every cycle in which a tracker has
+no age, its row is loaded with the set of trackers that have one, and its
+column is cleared in every row. The oldest candidate is the one that no
+other candidate precedes, which takes one AND-OR level of 64 inputs per
+tracker and no compare of counters.
 
 Flush range flag
 ----------------
@@ -592,25 +696,56 @@ waits at most 24 / 0.8 = 30 cycles in the queue, is answered after about
 queue formed brings it to 40. The bound holds with no margin. The rare snoop
 that parks at T2 because its tracker's op was in flight adds one grant.
 
-A parked snoop's budget starts at the last GO or half its tracker waits on.
-From there the tracker needs the fill write, the resend (request register,
-port handshake, two port cycles, load), the op register and A, T1 and T2,
-about 12 cycles, and the response then leaves in 2 more. Urgent resends are
-served first at the port, and 8 commit lines carry 0.8 urgent completions per
-cycle in a bank, so 32 snoops parked in one bank on trackers whose last
-halves arrive back to back (one line per cycle, the H2D Data rate) fall
-behind by at most 32 x 0.25 = 8 cycles, and the last is answered about
-14 + 8 = 22 cycles after its last half, plus at most 5 for fill stalls and 1
-for a load that the halves meet. With every snoop parked in one bank no
-other bank has an urgent resend, so a plain request that the slice offers
-ahead of them is raised and taken in the next cycle and adds 1 cycle.
+A parked snoop's budget starts at the last GO or half its tracker waits on,
+or at the snoop's acceptance if that is later. The path of a write tracker
+from its last half to the response, with the port idle, is listed below.
 
-The 12 cycles above take the resend handshake in the cycle after the
-request register. A busy port and a plain request of the slice offered ahead
-delay the handshake by at most 7 cycles more (see the section on write
-resend), so a single waiting snoop is answered about 14 + 7 = 21 cycles
-after its last GO or half, plus at most 5 for fill stalls and 1 for a load,
-which is 27 cycles.
+=====  ==================================================================
+Cycle  Event
+=====  ==================================================================
+0      last half taken from H2D Data
+1      table shows every half arrived, resend picked
+2      resend request offered and taken by the port
+3, 4   port reads the line from its write buffer
+5      commit line loaded and halves written, completion picked
+6      completion offered and granted, A
+8      T2, result to the snoop engine
+10     D2H Response
+=====  ==================================================================
+
+An ownership read needs the fill write and its port's landing instead of the
+resend and takes no longer, so the figure for a single parked snoop (L) is
+10 cycles. A busy port and a plain request of the slice offered ahead delay
+the resend handshake by at most 7 cycles more (see the section on write
+resend), so a single waiting snoop is answered within about 17 cycles of its
+budget start, plus at most 4 for fill stalls and tag write bubbles.
+
+Completions with a parked snoop are served oldest first and take every grant
+of the bank except fill stalls, and the commit lines do not limit them. The
+youngest of n parked trackers of one bank whose budgets start within w
+cycles is therefore answered about L + (n - 1) + B + X - w cycles after its
+budget starts. B is the number of fill stalls while it waits (one in five
+cycles). X covers two costs at the start of a run of parked completions: a
+plain resend request that the slice offers ahead of the first parked tracker
+is raised and taken in the next cycle (1), and a displaced completion takes
+one grant (1, because no snoop waits in the queue when every slot is parked).
+A snoop accepted after its tracker's age started is served ahead of some
+younger budgets, and it is counted among the n.
+
+Budgets in one bank start at most three per cycle (a GO and a last half on
+each lane). The figures for 32 snoops parked in one bank are listed below.
+
+=========================================  ==  =  =  ======
+Budgets start                              w   B  X  Cycles
+=========================================  ==  =  =  ======
+one per cycle, last halves back to back    31  6  2  18
+two per cycle, a GO and a last half on     15  7  2  35
+the other lane
+three per cycle                            10  7  2  40
+=========================================  ==  =  =  ======
+
+The bound holds with no margin when three budgets start in every cycle and
+every fifth cycle of the wait is a fill stall.
 
 A chained write that replayed on a line in E or M waits on no GO or half, so
 the budget of a snoop parked on it starts at the snoop's acceptance. The snoop
@@ -620,9 +755,9 @@ line, which is the case from the cycle after the replay's T2. From that cycle
 the tracker needs the resend round trip, about 10 cycles to its completion's
 T2, and the response leaves 2 cycles later. Its completion costs one cycle
 like every other, so 32 snoops accepted back to back and parked on such
-trackers in one bank fall behind by the same 8 cycles. The last is answered
-about 5 + 1 + 10 + 2 + 8 = 26 cycles after its acceptance, plus at most 5 for
-fill stalls. The resend of such a tracker can also wait behind a plain
+trackers in one bank fall behind only by fill stalls, about 6 cycles. The
+last is answered about 5 + 1 + 10 + 2 + 6 = 24 cycles after its
+acceptance. The resend of such a tracker can also wait behind a plain
 request of its slice, and a single such snoop is then answered about
 5 + 1 + 10 + 2 + 7 = 25 cycles after its acceptance, plus at most 5 for fill
 stalls. A snoop that meets the line after its predecessor retired but before
