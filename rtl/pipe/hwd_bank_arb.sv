@@ -229,12 +229,15 @@ module hwd_bank_arb
 
   always_comb begin
     starve_d = starve_q;
-    if (grant_trk && (trk_op_i.kind == TrkOpComplete)) begin
+    if (grant_trk && (trk_op_i.kind == TrkOpComplete) && !trk_op_i.urgent) begin
       starve_d = '0;
     end else if (grant_snp && trk_complete) begin
       if (starve_q != StarveW'(StarveSlots)) begin
         starve_d = starve_q + 1'b1;
       end
+    end else if (trk_op_valid_i && trk_op_i.urgent) begin
+      // A completion displaced by urgent ones keeps its count.
+      starve_d = starve_q;
     end else if (!trk_complete) begin
       starve_d = '0;
     end
@@ -309,5 +312,55 @@ module hwd_bank_arb
   `HWD_ASSERT_STABLE(a_snp_stable, snp_valid_i, snp_ready_o, snp_i, clk_i, rst_ni)
   `HWD_ASSERT(a_trk_op_held, trk_op_valid_i && !trk_op_ready_o |=> trk_op_valid_i, clk_i, rst_ni)
   `HWD_ASSERT_STABLE(a_flush_stable, flush_valid_i, flush_ready_o, flush_set_i, clk_i, rst_ni)
+
+  // A displaced completion is granted within DisplaceBound cycles of its
+  // displacement while the snoop queue holds no backlog.
+  localparam int unsigned DisplaceBound = 16;
+  localparam int unsigned DisplaceW     = $clog2(DisplaceBound + 2);
+
+  logic                 offer_open_q;
+  trk_idx_t             offer_idx_q;
+  logic                 displaced;
+  logic                 disp_valid_q;
+  trk_idx_t             disp_idx_q;
+  logic [DisplaceW-1:0] disp_age_q;
+  logic                 disp_clean_q;
+  logic                 disp_grant;
+
+  assign displaced  = offer_open_q && (!trk_op_valid_i || (trk_op_i.idx != offer_idx_q));
+  assign disp_grant = grant_trk && (trk_op_i.idx == disp_idx_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_open_q <= 1'b0;
+      offer_idx_q  <= '0;
+      disp_valid_q <= 1'b0;
+      disp_idx_q   <= '0;
+      disp_age_q   <= '0;
+      disp_clean_q <= 1'b0;
+    end else begin
+      offer_open_q <= trk_op_valid_i && !grant_trk && (trk_op_i.kind == TrkOpComplete) &&
+                      !trk_op_i.urgent;
+      offer_idx_q  <= trk_op_i.idx;
+      if (disp_valid_q) begin
+        if (disp_grant) begin
+          disp_valid_q <= 1'b0;
+        end else begin
+          if (disp_age_q != '1) begin
+            disp_age_q <= disp_age_q + 1'b1;
+          end
+          disp_clean_q <= disp_clean_q && !snp_backlog_i;
+        end
+      end else if (displaced) begin
+        disp_valid_q <= 1'b1;
+        disp_idx_q   <= offer_idx_q;
+        disp_age_q   <= DisplaceW'(1);
+        disp_clean_q <= !snp_backlog_i;
+      end
+    end
+  end
+
+  `HWD_ASSERT(a_displaced_granted, disp_valid_q && disp_clean_q && !snp_backlog_i &&
+              (disp_age_q >= DisplaceW'(DisplaceBound)) |-> disp_grant, clk_i, rst_ni)
 
 endmodule

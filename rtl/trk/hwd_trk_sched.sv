@@ -51,7 +51,11 @@ module hwd_trk_sched
   localparam int unsigned LineCntW = $clog2(CommitDepth + 1);
 
   // commit lines that trackers without a parked snoop may hold
-  localparam int unsigned PlainLines = CommitDepth / 2;
+  localparam int unsigned PlainLines = CommitDepth / 4;
+
+  // priority offers owed to a displaced completion
+  localparam int unsigned RedoTurns = 6;
+  localparam int unsigned TurnW     = $clog2(RedoTurns + 1);
 
   // ===========================================================================
   // Candidate vectors
@@ -60,8 +64,8 @@ module hwd_trk_sched
   logic        slot_valid_q;
   d2h_req_t    slot_q;
   trk_idx_t    slot_idx_q;
-  logic        op_valid_q;
-  trk_op_t     op_q;
+  logic        op_valid;
+  trk_op_t     op;
 
   logic [TrkPerBank-1:0] free_vec;
   logic [TrkPerBank-1:0] ready_vec;
@@ -70,6 +74,7 @@ module hwd_trk_sched
   logic [TrkPerBank-1:0] replay_vec;
   logic [TrkPerBank-1:0] commit_vec;
   logic [TrkPerBank-1:0] host_wait;
+  logic [TrkPerBank-1:0] arrived;
   logic                  load_hold;
 
   // commit buffer lines, taken and freed in any order
@@ -80,17 +85,32 @@ module hwd_trk_sched
   commit_idx_t [ TrkPerBank-1:0] trk_line_q;
   logic        [ TrkPerBank-1:0] trk_loaded;
 
+  // A line counts as loaded from the cycle of its load pulse.
   for (genvar i = 0; i < TrkPerBank; i++) begin : g_trk_line
-    assign trk_loaded[i] = trk_held_q[i] && cb_loaded_q[trk_line_q[i]];
+    assign trk_loaded[i] = trk_held_q[i] &&
+                           (cb_loaded_q[trk_line_q[i]] ||
+                            (commit_loaded_i && (commit_loaded_idx_i == trk_line_q[i])));
   end
 
   always_comb begin
     for (int i = 0; i < TrkPerBank; i++) begin
       logic end_done;
       logic write_done;
+      logic early_line;
       logic held;
 
-      held = op_valid_q && (op_q.idx == trk_idx_t'(i));
+      held = op_valid && (op.idx == trk_idx_t'(i));
+
+      // every GO and half the tracker waits for has arrived, or its replay
+      // found the line owned
+      arrived[i] = (ctl_i[i].state == TrkCommit) ||
+                   ((ctl_i[i].state == TrkIssued) && ctl_i[i].got_go &&
+                    ((trk_halves_expected(rec_i[i].opcode) & ~ctl_i[i].seen) == 2'b00));
+
+      // A write with a parked snoop asks for its line before its halves are
+      // written, so that the fill write runs alongside the resend.
+      early_line = (ctl_i[i].state == TrkIssued) && rec_i[i].write && ctl_i[i].parked &&
+                   !ctl_i[i].go_err && arrived[i];
 
       // Reads, and writes that ended with an error GO, complete from
       // TrkIssued once every half the opcode carries is in.
@@ -107,7 +127,7 @@ module hwd_trk_sched
       urgent_vec[i] = done_vec[i] && ctl_i[i].parked;
       replay_vec[i] = (ctl_i[i].state == TrkReplay) && !held &&
                       !(rec_i[i].write && load_hold);
-      commit_vec[i] = (ctl_i[i].state == TrkCommit) && !trk_held_q[i];
+      commit_vec[i] = ((ctl_i[i].state == TrkCommit) || early_line) && !trk_held_q[i];
     end
   end
 
@@ -133,7 +153,7 @@ module hwd_trk_sched
     assign host_wait[i] = rec_i[i].write && ((ctl_i[i].seen & ~ctl_i[i].wr) != 2'b00);
   end
 
-  assign write_replay_offered = op_valid_q && (op_q.kind == TrkOpReplay) && op_q.write;
+  assign write_replay_offered = op_valid && (op.kind == TrkOpReplay) && op.write;
   assign write_replay_fire    = write_replay_offered && op_ready_i;
   assign load_hold            = (|host_wait) || (load_gap_q != '0) || write_replay_offered;
 
@@ -239,85 +259,211 @@ module hwd_trk_sched
   assign d2h_req_o       = slot_q;
 
   // ===========================================================================
+  // Tracker age
+  // ===========================================================================
+
+  // Row i holds the trackers whose age started before that of tracker i. It
+  // is reloaded in every cycle in which tracker i has no age, and a column is
+  // cleared while its tracker has none.
+  logic [TrkPerBank-1:0][TrkPerBank-1:0] older_q;
+  logic [TrkPerBank-1:0][TrkPerBank-1:0] precede;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      for (int i = 0; i < TrkPerBank; i++) begin
+        if (arrived[i]) begin
+          older_q[i] <= older_q[i] & arrived;
+        end else begin
+          older_q[i] <= arrived;
+        end
+      end
+    end
+  end
+
+  // tracker j goes ahead of tracker i, the lower index on a tie
+  always_comb begin
+    for (int i = 0; i < TrkPerBank; i++) begin
+      for (int j = 0; j < TrkPerBank; j++) begin
+        precede[i][j] = (j != i) && (older_q[i][j] || (!older_q[j][i] && (j < i)));
+      end
+    end
+  end
+
+  function automatic logic [TrkPerBank-1:0] oldest(
+      logic [TrkPerBank-1:0] cand, logic [TrkPerBank-1:0][TrkPerBank-1:0] ahead);
+    logic [TrkPerBank-1:0] first;
+    for (int i = 0; i < TrkPerBank; i++) begin
+      first[i] = cand[i] && !(|(cand & ahead[i]));
+    end
+    return first;
+  endfunction
+
+  // ===========================================================================
   // Tracker ops
   // ===========================================================================
 
   logic [TrkPerBank-1:0] op_class;
+  logic [TrkPerBank-1:0] urgent_first;
+  logic                  urgent_pending;
+  logic                  urgent_pick_valid;
+  trk_idx_t              urgent_pick_idx;
+  logic                  rr_pick_valid;
+  trk_idx_t              rr_pick_idx;
   logic                  op_pick_valid;
   trk_idx_t              op_pick_idx;
-  trk_idx_t              op_ptr_q;
-  logic                  op_load;
-  logic                  op_raise;
-  logic                  op_displace;
   logic                  op_pick_urgent;
   logic                  op_pick_replay;
-  commit_idx_t           op_pick_commit;
+  trk_op_t               op_pick;
+  logic                  op_raise;
+  logic                  op_displace;
+  trk_idx_t              op_ptr_q;
 
-  // urgent completions, then completions, then replays
-  always_comb begin
-    op_pick_urgent = |urgent_vec;
-    op_pick_replay = !(|done_vec);
-    if (op_pick_urgent) begin
-      op_class = urgent_vec;
-    end else if (!op_pick_replay) begin
-      op_class = done_vec;
-    end else begin
-      op_class = replay_vec;
-    end
-  end
+  // op stage, loaded in every cycle and never enabled by the grant
+  logic                  held_valid_q;
+  trk_op_t               held_q;
+  logic                  next_valid_q;
+  trk_op_t               next_q;
+  logic                  taken_q;
+
+  // displaced completion still owed a turn
+  logic                  redo_valid_q;
+  trk_idx_t              redo_idx_q;
+  logic [TurnW-1:0]      redo_turns_q;
+  logic                  redo_pick;
+
+  assign op_valid = taken_q ? next_valid_q : held_valid_q;
+  assign op       = taken_q ? next_q : held_q;
+
+  assign urgent_pending = |urgent_vec;
+  assign redo_pick      = redo_valid_q && done_vec[redo_idx_q];
+
+  // A snoop that parks on the tracker of an offered completion raises it in
+  // place. Otherwise an urgent completion of another tracker takes the place
+  // of an offered op that is neither urgent nor granted, and the displaced op
+  // is picked again later from its tracker, whose state the stage never
+  // changes. The pick skips the offered tracker, so the two never coincide.
+  assign op_raise    = op_valid && (op.kind == TrkOpComplete) && ctl_i[op.idx].parked;
+  assign op_displace = op_valid && !op.urgent && !op_raise && urgent_pending;
+
+  // completions, then replays, round robin
+  assign op_class = (|done_vec) ? done_vec : replay_vec;
 
   hwd_trk_rr #(
     .Width (TrkPerBank)
   ) u_op_rr (
     .req_i   (op_class),
     .start_i (op_ptr_q),
-    .valid_o (op_pick_valid),
-    .idx_o   (op_pick_idx)
+    .valid_o (rr_pick_valid),
+    .idx_o   (rr_pick_idx)
   );
 
-  assign op_pick_commit = trk_line_q[op_pick_idx];
+  // urgent completions, oldest first
+  assign urgent_first = oldest(urgent_vec, precede);
 
-  // A snoop that parks on the tracker of an offered completion raises it in
-  // place. Otherwise an urgent completion of another tracker takes the place
-  // of an offered op that is neither urgent nor granted, and the displaced op
-  // is picked again later from its tracker, whose state the register never
-  // changes. The pick skips the held tracker, so the two never coincide.
-  assign op_raise    = op_valid_q && (op_q.kind == TrkOpComplete) && ctl_i[op_q.idx].parked;
-  assign op_displace = op_valid_q && !op_q.urgent && !op_raise && op_pick_urgent;
-  assign op_load     = !op_valid_q || op_ready_i || op_displace;
+  hwd_trk_ffs #(
+    .Width (TrkPerBank)
+  ) u_op_oldest (
+    .req_i   (urgent_first),
+    .valid_o (urgent_pick_valid),
+    .idx_o   (urgent_pick_idx)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      op_valid_q <= 1'b0;
-      op_q       <= '0;
-      op_ptr_q   <= '0;
-    end else if (op_load) begin
-      op_valid_q <= op_pick_valid;
-      if (op_pick_valid) begin
-        op_q.kind         <= op_pick_replay ? TrkOpReplay : TrkOpComplete;
-        op_q.urgent       <= op_pick_urgent;
-        op_q.idx          <= op_pick_idx;
-        op_q.opcode       <= rec_i[op_pick_idx].opcode;
-        op_q.go_state     <= ctl_i[op_pick_idx].go_state;
-        op_q.go_err       <= ctl_i[op_pick_idx].go_err;
-        op_q.addr         <= rec_i[op_pick_idx].addr;
-        op_q.has_way      <= rec_i[op_pick_idx].has_way;
-        op_q.way          <= rec_i[op_pick_idx].way;
-        op_q.write        <= rec_i[op_pick_idx].write;
-        op_q.full         <= rec_i[op_pick_idx].full;
-        op_q.owned_replay <= ctl_i[op_pick_idx].owned_replay;
-        op_q.port         <= rec_i[op_pick_idx].port;
-        op_q.buf_idx      <= rec_i[op_pick_idx].buf_idx;
-        op_q.commit_idx   <= op_pick_commit;
-        op_ptr_q          <= op_pick_idx + 1'b1;
-      end
-    end else if (op_raise) begin
-      op_q.urgent <= 1'b1;
+  // A displacement always loads an urgent completion. Otherwise a displaced
+  // completion owed a turn goes first.
+  always_comb begin
+    op_pick_valid  = rr_pick_valid;
+    op_pick_idx    = rr_pick_idx;
+    op_pick_urgent = 1'b0;
+    op_pick_replay = !(|done_vec);
+    if (op_displace || (urgent_pending && !redo_pick)) begin
+      op_pick_valid  = urgent_pick_valid;
+      op_pick_idx    = urgent_pick_idx;
+      op_pick_urgent = 1'b1;
+      op_pick_replay = 1'b0;
+    end else if (redo_pick) begin
+      op_pick_valid  = 1'b1;
+      op_pick_idx    = redo_idx_q;
+      op_pick_urgent = ctl_i[redo_idx_q].parked;
+      op_pick_replay = 1'b0;
     end
   end
 
-  assign op_valid_o = op_valid_q;
-  assign op_o       = op_q;
+  always_comb begin
+    op_pick              = '0;
+    op_pick.kind         = op_pick_replay ? TrkOpReplay : TrkOpComplete;
+    op_pick.urgent       = op_pick_urgent;
+    op_pick.idx          = op_pick_idx;
+    op_pick.opcode       = rec_i[op_pick_idx].opcode;
+    op_pick.go_state     = ctl_i[op_pick_idx].go_state;
+    op_pick.go_err       = ctl_i[op_pick_idx].go_err;
+    op_pick.addr         = rec_i[op_pick_idx].addr;
+    op_pick.has_way      = rec_i[op_pick_idx].has_way;
+    op_pick.way          = rec_i[op_pick_idx].way;
+    op_pick.write        = rec_i[op_pick_idx].write;
+    op_pick.full         = rec_i[op_pick_idx].full;
+    op_pick.owned_replay = ctl_i[op_pick_idx].owned_replay;
+    op_pick.port         = rec_i[op_pick_idx].port;
+    op_pick.buf_idx      = rec_i[op_pick_idx].buf_idx;
+    op_pick.commit_idx   = trk_line_q[op_pick_idx];
+  end
+
+  // The held register keeps the offered op unless it is empty or displaced,
+  // the next register always takes the pick, and the registered grant
+  // selects between them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_q       <= '0;
+      next_valid_q <= 1'b0;
+      next_q       <= '0;
+      taken_q      <= 1'b0;
+      op_ptr_q     <= '0;
+    end else begin
+      taken_q      <= op_valid && op_ready_i;
+      next_valid_q <= op_pick_valid;
+      next_q       <= op_pick;
+      if (!op_valid || op_displace) begin
+        held_valid_q <= op_pick_valid;
+        held_q       <= op_pick;
+      end else begin
+        held_valid_q <= 1'b1;
+        held_q       <= op;
+        if (op_raise) begin
+          held_q.urgent <= 1'b1;
+        end
+      end
+      if (op_valid) begin
+        op_ptr_q <= op.idx + 1'b1;
+      end
+    end
+  end
+
+  // The first displacement of a completion makes it owed RedoTurns turns,
+  // and each further one uses a turn. The debt ends with the grant.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      redo_valid_q <= 1'b0;
+      redo_idx_q   <= '0;
+      redo_turns_q <= '0;
+    end else if (op_displace && (op.kind == TrkOpComplete)) begin
+      if (redo_valid_q && (redo_idx_q == op.idx)) begin
+        redo_valid_q <= (redo_turns_q != TurnW'(1));
+        redo_turns_q <= redo_turns_q - 1'b1;
+      end else begin
+        redo_valid_q <= 1'b1;
+        redo_idx_q   <= op.idx;
+        redo_turns_q <= TurnW'(RedoTurns);
+      end
+    end else if (redo_valid_q && !done_vec[redo_idx_q] && !(op_valid && (op.idx == redo_idx_q)))
+        begin
+      redo_valid_q <= 1'b0;
+    end
+  end
+
+  assign op_valid_o = op_valid;
+  assign op_o       = op;
 
   // ===========================================================================
   // Write line resend
@@ -328,7 +474,11 @@ module hwd_trk_sched
   // PlainLines, so a tracker with a parked snoop always finds a free line.
   logic        [TrkPerBank-1:0]  rs_parked;
   logic        [TrkPerBank-1:0]  rs_plain;
-  logic        [TrkPerBank-1:0]  rs_class;
+  logic        [TrkPerBank-1:0]  rs_first;
+  logic                          rs_old_valid;
+  trk_idx_t                      rs_old_idx;
+  logic                          rs_rr_valid;
+  trk_idx_t                      rs_rr_idx;
   logic        [CommitDepth-1:0] cb_plain;
   logic        [LineCntW-1:0]    plain_count;
   logic                          plain_room;
@@ -357,24 +507,36 @@ module hwd_trk_sched
 
   assign plain_room = (plain_count < LineCntW'(PlainLines));
 
-  // trackers with a parked snoop first
+  // trackers with a parked snoop first, oldest first
   always_comb begin
     for (int i = 0; i < TrkPerBank; i++) begin
       rs_parked[i] = commit_vec[i] && ctl_i[i].parked;
       rs_plain[i]  = commit_vec[i] && !ctl_i[i].parked && plain_room;
     end
     rs_pick_urgent = |rs_parked;
-    rs_class       = rs_pick_urgent ? rs_parked : rs_plain;
   end
+
+  assign rs_first = oldest(rs_parked, precede);
+
+  hwd_trk_ffs #(
+    .Width (TrkPerBank)
+  ) u_rs_oldest (
+    .req_i   (rs_first),
+    .valid_o (rs_old_valid),
+    .idx_o   (rs_old_idx)
+  );
 
   hwd_trk_rr #(
     .Width (TrkPerBank)
   ) u_rs_rr (
-    .req_i   (rs_class),
+    .req_i   (rs_plain),
     .start_i (rs_ptr_q),
-    .valid_o (rs_pick_valid),
-    .idx_o   (rs_pick_idx)
+    .valid_o (rs_rr_valid),
+    .idx_o   (rs_rr_idx)
   );
+
+  assign rs_pick_valid = rs_pick_urgent ? rs_old_valid : rs_rr_valid;
+  assign rs_pick_idx   = rs_pick_urgent ? rs_old_idx : rs_rr_idx;
 
   hwd_trk_ffs #(
     .Width (CommitDepth)
@@ -447,7 +609,8 @@ module hwd_trk_sched
   // Assertions
   // ===========================================================================
 
-  `HWD_ASSERT_KNOWN(a_sched_valid_known, {slot_valid_q, op_valid_q, rs_valid_q, free_valid_q},
+  `HWD_ASSERT_KNOWN(a_sched_valid_known, {slot_valid_q, held_valid_q, next_valid_q, taken_q,
+                                               rs_valid_q, free_valid_q},
                     clk_i, rst_ni)
   `HWD_ASSERT_STABLE(a_sched_req_stable, d2h_req_valid_o, d2h_req_ready_i, d2h_req_o, clk_i,
                      rst_ni)
@@ -483,7 +646,7 @@ module hwd_trk_sched
     `HWD_ASSERT(a_sched_resend_owner, cb_busy_q[c] |->
                 rec_i[cb_trk_q[c]].write && trk_held_q[cb_trk_q[c]] &&
                 (trk_line_q[cb_trk_q[c]] == commit_idx_t'(c)) &&
-                (ctl_i[cb_trk_q[c]].state inside {TrkCommit, TrkComplete}), clk_i, rst_ni)
+                (ctl_i[cb_trk_q[c]].state inside {TrkIssued, TrkCommit, TrkComplete}), clk_i, rst_ni)
     `HWD_ASSERT(a_sched_loaded_busy, cb_loaded_q[c] |-> cb_busy_q[c], clk_i, rst_ni)
   end
   for (genvar i = 0; i < TrkPerBank; i++) begin : g_held_assert
@@ -507,8 +670,56 @@ module hwd_trk_sched
                ctl_i[op_o.idx].got_go && !ctl_i[op_o.idx].go_err && trk_loaded[op_o.idx] &&
                cb_busy_q[op_o.commit_idx] && (cb_trk_q[op_o.commit_idx] == op_o.idx)),
               clk_i, rst_ni)
-  `HWD_ASSERT(a_sched_urgent_offered, op_pick_urgent && !(op_valid_q && op_q.urgent) |=>
-              op_valid_q && op_q.urgent, clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_urgent_offered, urgent_pending && op_valid && !op.urgent && !op_ready_i |=>
+              op_valid && op.urgent, clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_urgent_loaded, urgent_pending && !op_valid && !redo_pick |=>
+              op_valid && op.urgent, clk_i, rst_ni)
+
+  // a displaced completion comes back right after the grant that displaced it
+  `HWD_ASSERT(a_sched_redo_next, redo_pick && op_valid && op.urgent && op_ready_i |=>
+              op_valid && (op.idx == $past(redo_idx_q)) && (op.kind == TrkOpComplete),
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_redo_turns, redo_valid_q |-> (redo_turns_q != '0) &&
+              (redo_turns_q <= TurnW'(RedoTurns)), clk_i, rst_ni)
+
+  // oldest first against a reference count of cycles
+  logic [31:0]                  cycle_q;
+  logic [TrkPerBank-1:0][31:0]  start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+      start_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      for (int i = 0; i < TrkPerBank; i++) begin
+        if (!arrived[i]) begin
+          start_q[i] <= cycle_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic logic first_by_start(logic [TrkPerBank-1:0] cand, trk_idx_t idx);
+    logic ok;
+    ok = cand[idx];
+    for (int j = 0; j < TrkPerBank; j++) begin
+      if (cand[j] && (trk_idx_t'(j) != idx) &&
+          ((start_q[j] < start_q[idx]) || ((start_q[j] == start_q[idx]) && (trk_idx_t'(j) < idx))))
+        begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  `HWD_ASSERT(a_sched_urgent_oldest, urgent_pending |->
+              urgent_pick_valid && first_by_start(urgent_vec, urgent_pick_idx), clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_resend_oldest, rs_pick_urgent |->
+              rs_old_valid && first_by_start(rs_parked, rs_old_idx), clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_early_line, |resend_valid_o && (ctl_i[rs_trk_q].state == TrkIssued) |->
+              ctl_i[rs_trk_q].parked && arrived[rs_trk_q] && !ctl_i[rs_trk_q].go_err,
+              clk_i, rst_ni)
   `HWD_ASSERT(a_sched_op_urgent_parked, op_valid_o && op_o.urgent |-> ctl_i[op_o.idx].parked,
               clk_i, rst_ni)
   `HWD_ASSERT(a_sched_op_replay_ok, op_valid_o && (op_o.kind == TrkOpReplay) |->
@@ -537,8 +748,8 @@ module hwd_trk_sched
               |-> $past(!(|host_wait) && (load_gap_q == '0)), clk_i, rst_ni)
 
   `HWD_COVER(c_sched_op_urgent, op_valid_o && op_ready_i && op_o.urgent, clk_i, rst_ni)
-  `HWD_COVER(c_sched_op_displace_replay, op_displace && (op_q.kind == TrkOpReplay), clk_i, rst_ni)
-  `HWD_COVER(c_sched_op_displace_complete, op_displace && (op_q.kind == TrkOpComplete), clk_i,
+  `HWD_COVER(c_sched_op_displace_replay, op_displace && (op.kind == TrkOpReplay), clk_i, rst_ni)
+  `HWD_COVER(c_sched_op_displace_complete, op_displace && (op.kind == TrkOpComplete), clk_i,
              rst_ni)
   `HWD_COVER(c_sched_write_replay_held, (|host_wait) && (|write_replay_wait), clk_i, rst_ni)
   `HWD_COVER(c_sched_commit_full, &cb_busy_q, clk_i, rst_ni)

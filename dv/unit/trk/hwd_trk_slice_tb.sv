@@ -13,7 +13,7 @@ module hwd_trk_slice_tb;
   localparam int unsigned CycleLimit = 200000;
   localparam int unsigned IdleLimit = 3000;
   localparam int unsigned T2Distance = 2;
-  localparam int unsigned UnparkedLines = 8;
+  localparam int unsigned UnparkedLines = 4;
   localparam int unsigned PickSettle = 4;
   localparam int unsigned PortUrgentTurn = NumBanks;
 
@@ -347,6 +347,8 @@ module hwd_trk_slice_tb;
   function automatic bit resend_due(int i);
     if (!model[i].live || !model[i].a.write) return 1'b0;
     if (model[i].owned_replay) return 1'b1;
+    // a tracker with a parked snoop asks once every half has arrived
+    if (model[i].parked && model[i].got_go && !model[i].go_err && &model[i].recv) return 1'b1;
     return model[i].got_go && !model[i].go_err && halves_done(i);
   endfunction
 
@@ -1878,14 +1880,22 @@ module hwd_trk_slice_tb;
     if (fill_pending.size() != 4)
       fail($sformatf("%0d fills taken, expected 4", fill_pending.size()));
 
+    // The parked writer asks for its line once its halves have arrived, the
+    // other one only once they are written.
+    if (!model[w4].resend_seen)
+      fail($sformatf("parked tracker %0d did not ask for its line once its halves arrived", w4));
+    if (model[w1].resend_seen)
+      fail($sformatf("tracker %0d asked for its line before its halves were written", w1));
+
     // both writers see their last half written in the same cycle
     foreach (fill_pending[k]) fill_pending[k].due = cycle + fill_pending[k].half;
     fill_pending.sort() with (item.due);
     resend_log.delete();
     fill_done_hold = 1'b0;
     wait_quiet();
-    if (resend_log.size() != 2 || resend_log[0] != w4)
-      fail($sformatf("resend order %p, expected parked tracker %0d first", resend_log, w4));
+    if (resend_log.size() != 1 || resend_log[0] != w1)
+      fail($sformatf("resend order %p after the fill writes, expected tracker %0d alone",
+                     resend_log, w1));
     fill_done_max = 6;
   endtask
 
@@ -2176,6 +2186,7 @@ module hwd_trk_slice_tb;
     trace_op = 1'b0;
     $display("op_displace: %0d displacements seen", displaced);
     if (displaced != 3) fail($sformatf("%0d displacements in the test, expected 3", displaced));
+
   endtask
 
   // flush range flag against its contract, each case a flush of its own
