@@ -265,28 +265,26 @@ module hwd_trk_sched
   // Row i holds the trackers whose age started before that of tracker i. It
   // is reloaded in every cycle in which tracker i has no age, and a column is
   // cleared while its tracker has none.
-  logic [TrkPerBank-1:0][TrkPerBank-1:0] older_q;
+  logic [TrkPerBank-1:0]                 older_q [TrkPerBank];
   logic [TrkPerBank-1:0][TrkPerBank-1:0] precede;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      older_q <= '0;
-    end else begin
-      for (int i = 0; i < TrkPerBank; i++) begin
-        if (arrived[i]) begin
-          older_q[i] <= older_q[i] & arrived;
-        end else begin
-          older_q[i] <= arrived;
-        end
+  for (genvar i = 0; i < TrkPerBank; i++) begin : g_age
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        older_q[i] <= '0;
+      end else if (arrived[i]) begin
+        older_q[i] <= older_q[i] & arrived;
+      end else begin
+        older_q[i] <= arrived;
       end
     end
-  end
 
-  // tracker j goes ahead of tracker i, the lower index on a tie
-  always_comb begin
-    for (int i = 0; i < TrkPerBank; i++) begin
-      for (int j = 0; j < TrkPerBank; j++) begin
-        precede[i][j] = (j != i) && (older_q[i][j] || (!older_q[j][i] && (j < i)));
+    // tracker j goes ahead of tracker i, the lower index on a tie
+    for (genvar j = 0; j < TrkPerBank; j++) begin : g_pair
+      if (j == i) begin : g_self
+        assign precede[i][j] = 1'b0;
+      end else begin : g_other
+        assign precede[i][j] = older_q[i][j] || (!older_q[j][i] && (j < i));
       end
     end
   end
