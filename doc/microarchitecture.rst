@@ -713,9 +713,11 @@ Cycle  Event
 10     D2H Response
 =====  ==================================================================
 
-An ownership read needs the fill write and its port's landing instead of the
-resend and takes no longer, so the figure for a single parked snoop (L) is
-10 cycles. A busy port and a plain request of the slice offered ahead delay
+The completion is picked only once the fill queue's done pulses show every
+half written, so L is the later of the resend path and the fill write, which
+is the resend path while the fill queue keeps up. An ownership read needs the
+fill write and its port's landing instead of the resend and takes no longer,
+so the figure for a single parked snoop (L) is 10 cycles. A busy port and a plain request of the slice offered ahead delay
 the resend handshake by at most 7 cycles more (see the section on write
 resend), so a single waiting snoop is answered within about 17 cycles of its
 budget start, plus at most 4 for fill stalls and tag write bubbles.
@@ -741,11 +743,12 @@ Budgets start                              w   B  X  Cycles
 one per cycle, last halves back to back    31  6  2  18
 two per cycle, a GO and a last half on     15  7  2  35
 the other lane
-three per cycle                            10  7  2  40
+three per cycle                            10  9  2  42
 =========================================  ==  =  =  ======
 
-The bound holds with no margin when three budgets start in every cycle and
-every fifth cycle of the wait is a fill stall.
+B is the number of fill stalls in a wait of that length at one in every five
+cycles. The bound is missed by 2 cycles when three budgets start in every
+cycle for 10 cycles and every fifth cycle of the wait is a fill stall.
 
 A chained write that replayed on a line in E or M waits on no GO or half, so
 the budget of a snoop parked on it starts at the snoop's acceptance. The snoop
