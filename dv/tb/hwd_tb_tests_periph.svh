@@ -541,6 +541,13 @@
     u_host.hold_pull = 1'b1;
     make_victim(140, 0, victim, vcqid);
     reg_expect(RegOccSnpVb, occ_value(0, 1), "OCC_SNP_VB with one victim waiting");
+
+    // the write that made the victim may still be open at the host
+    while (!(g_axi[0].u_axi.idle() && g_axi[1].u_axi.idle() && g_axi[2].u_axi.idle() &&
+             g_axi[3].u_axi.idle())) begin
+      clocks(1);
+    end
+    clocks(20);
     base_jobs = u_host.jobs.size();
 
     // trackers of held reads and writes in every bank
