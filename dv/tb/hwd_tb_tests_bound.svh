@@ -14,6 +14,7 @@
   localparam int BoundVicPerSet = 2;
   localparam int BoundVicSets   = BoundPhases * BoundVicPerSet;
   localparam int BoundWindow    = 16;
+  localparam int BoundPortOpen  = 36;
 
   // sets of the bank under test
   localparam int BoundTargetSet0 = 0;
@@ -97,6 +98,18 @@
     endcase
   endfunction
 
+  // A port takes requests for a bank whose trackers are all held until its
+  // own buffer lines run out, so the feed keeps each port's open requests
+  // below BoundPortOpen to spread the miss lines over every round.
+  function automatic int bound_open(int port);
+    case (port)
+      0:       return g_axi[0].u_axi.rd_count + g_axi[0].u_axi.wr_count;
+      1:       return g_axi[1].u_axi.rd_count + g_axi[1].u_axi.wr_count;
+      2:       return g_axi[2].u_axi.rd_count + g_axi[2].u_axi.wr_count;
+      default: return g_axi[3].u_axi.rd_count + g_axi[3].u_axi.wr_count;
+    endcase
+  endfunction
+
   function automatic bit bound_ports_idle();
     return g_axi[0].u_axi.idle() && g_axi[1].u_axi.idle() && g_axi[2].u_axi.idle() &&
            g_axi[3].u_axi.idle();
@@ -147,7 +160,8 @@
 
   task automatic bound_feed();
     while (bound_feed_on) begin
-      for (int p = 0; p < NumPorts; p++) if (bound_queued(p) < 2) bound_feed_port(p);
+      for (int p = 0; p < NumPorts; p++)
+        if (bound_queued(p) < 2 && bound_open(p) < BoundPortOpen) bound_feed_port(p);
       clocks(1);
     end
   endtask
