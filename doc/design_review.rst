@@ -405,14 +405,14 @@ unless named as unit tests, and models are those of ``make model``.
      - Not a fault. The early resend only claims a commit line, and the
        completion is picked only after the fill queue's done pulse of every
        half. The plan's cycle table now gives the fill wait.
-     - ``wait_lane_position``, ``wait_park_pairs``, ``race_park8``
+     - ``wait_park_pairs``, ``wait_park_groups``, ``race_park8``
    * - N22
      - The row of three budgets per cycle for 32 parked snoops counts seven
        fill stalls in a 40-cycle wait, where one stall in five cycles gives
        eight, so the worst case is 41 to 42 cycles.
      - Missed bound
      - Open. Listed in the known issues.
-     - ``wait_park_groups`` (measures 40)
+     - ``wait_park_groups`` (measures 34 with three per cycle)
    * - N23
      - An H2D Data lane is one FIFO for all four banks. While one bank takes
        a stream of host halves of one position, its lane writes one half in
