@@ -116,7 +116,7 @@ RTL. Targets are those of the requirements.
 | Flush by range under traffic: lines lost, left owned, written twice | 0 | 0, 0, 0 (15 owned lines written back or forwarded) | `make test` (`uc5_flush_traffic`) |
 | An H2D message in the cycle of its credit's return, on each H2D channel | logged as a credit error | logged, and credited traffic after it completes | `make test` (`credit_early_req`, `credit_early_rsp`, `credit_early_data`) |
 | Protocol models, states explored without error (model files unchanged since they were last run) | no error | 1,629,711, 866,677, 916,852 and 385,566 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
-| `make test` wall time, 8 cores | 10 minutes | 493 s (top-level and unit suites in parallel, 135 tests, with the line and cover point instrumentation, on a machine also running a synthesis job) | `make test` through `.ci/run` |
+| `make test` wall time, 8 cores | 10 minutes | 450 s (top-level and unit suites in parallel, 137 tests, with the line and cover point instrumentation) | `make test` through `.ci/run` |
 
 `make formal` runs ten checks. It proves, in prove mode with abc pdr, that
 the FIFO matches a reference queue (depths 3 and 4), that the round-robin
@@ -145,10 +145,10 @@ not match the sources). It counts line points (blocks and case items) and
 branch points (both arms of every `if` and of every `?:`) of the RTL, and
 every cover property of the RTL and of the testbench's bind modules
 (`dv/tb/hwd_tb_cover.sv`); the test plan lists which test reaches each.
-On this revision's RTL, from a `make test` run in which `reg_occupancy` and
-`race_snoop_queue_bank` seed 1 still failed (their data is missing), it
-counted 572 of 572 line points (100%), 933 of 940 branch points (99.3%) and
-125 of 132 cover points, in 5 s.
+On this revision, from the data of `make test` (every test but the known
+issue `wait_lane_position`, whose data is not counted), it counted 572 of 572
+line points (100%), 933 of 940 branch points (99.3%) and 125 of 132 cover
+points, in 29 s.
 It fails on the seven cover points not hit, so it stays outside CI (see
 known issues). No exclusion is taken.
 
