@@ -75,6 +75,7 @@ module hwd_trk_sched
   logic [TrkPerBank-1:0] commit_vec;
   logic [TrkPerBank-1:0] host_wait;
   logic [TrkPerBank-1:0] arrived;
+  logic [TrkPerBank-1:0] offered;
   logic                  load_hold;
 
   // commit buffer lines, taken and freed in any order
@@ -86,6 +87,10 @@ module hwd_trk_sched
   logic        [ TrkPerBank-1:0] trk_loaded;
 
   // A line counts as loaded from the cycle of its load pulse.
+  for (genvar i = 0; i < TrkPerBank; i++) begin : g_offered
+    assign offered[i] = op_valid && (op.idx == trk_idx_t'(i));
+  end
+
   for (genvar i = 0; i < TrkPerBank; i++) begin : g_trk_line
     assign trk_loaded[i] = trk_held_q[i] &&
                            (cb_loaded_q[trk_line_q[i]] ||
@@ -97,9 +102,6 @@ module hwd_trk_sched
       logic end_done;
       logic write_done;
       logic early_line;
-      logic held;
-
-      held = op_valid && (op.idx == trk_idx_t'(i));
 
       // every GO and half the tracker waits for has arrived, or its replay
       // found the line owned
@@ -123,9 +125,9 @@ module hwd_trk_sched
       free_vec[i]   = (ctl_i[i].state == TrkFree);
       ready_vec[i]  = (ctl_i[i].state == TrkReady) &&
                       !(slot_valid_q && (slot_idx_q == trk_idx_t'(i)));
-      done_vec[i]   = (end_done || write_done) && !held;
+      done_vec[i]   = (end_done || write_done) && !offered[i];
       urgent_vec[i] = done_vec[i] && ctl_i[i].parked;
-      replay_vec[i] = (ctl_i[i].state == TrkReplay) && !held &&
+      replay_vec[i] = (ctl_i[i].state == TrkReplay) && !offered[i] &&
                       !(rec_i[i].write && load_hold);
       commit_vec[i] = ((ctl_i[i].state == TrkCommit) || early_line) && !trk_held_q[i];
     end
@@ -162,8 +164,7 @@ module hwd_trk_sched
   for (genvar i = 0; i < TrkPerBank; i++) begin : g_host_wait
     assign host_open[i]          = rec_i[i].write && ((ctl_i[i].seen & ~ctl_i[i].wr) != 2'b00);
     assign host_wait[i]          = host_open[i] && !host_hold_out;
-    assign write_replay_ready[i] = (ctl_i[i].state == TrkReplay) && rec_i[i].write &&
-                                   !(op_valid && (op.idx == trk_idx_t'(i)));
+    assign write_replay_ready[i] = (ctl_i[i].state == TrkReplay) && rec_i[i].write && !offered[i];
   end
 
   assign write_replay_offered = op_valid && (op.kind == TrkOpReplay) && op.write;
@@ -502,8 +503,7 @@ module hwd_trk_sched
         redo_idx_q   <= op.idx;
         redo_turns_q <= TurnW'(RedoTurns);
       end
-    end else if (redo_valid_q && !done_vec[redo_idx_q] && !(op_valid && (op.idx == redo_idx_q)))
-        begin
+    end else if (redo_valid_q && !done_vec[redo_idx_q] && !offered[redo_idx_q]) begin
       redo_valid_q <= 1'b0;
     end
   end
