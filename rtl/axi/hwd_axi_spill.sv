@@ -79,17 +79,15 @@ module hwd_axi_spill
     end
   end
 
-  // Payload only, at most one line joins per cycle. The tail of an empty list
-  // is stale and may by now sit in another bank's list, so its link is left
-  // alone.
+  // Payload only. A line joins only the list of its own bank. The tail of an
+  // empty list is stale and may by now sit in another bank's list, so its
+  // link is left alone.
   always_ff @(posedge clk_i) begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      if (join_list[b]) begin
-        entry_q[in_i.buf_idx] <= in_i;
-      end
-      if (join_list[b] && waiting[b]) begin
-        next_q[tail_q[b]] <= in_i.buf_idx;
-      end
+    if (|join_list) begin
+      entry_q[in_i.buf_idx] <= in_i;
+    end
+    if (|(join_list & waiting)) begin
+      next_q[tail_q[in_bank_i]] <= in_i.buf_idx;
     end
   end
 
