@@ -11,7 +11,8 @@ package hwd_axi_pkg;
   // ===========================================================================
 
   localparam int unsigned NumIds      = 1 << AxiIdW;
-  localparam int unsigned WrBursts    = 32;
+  // a port never holds more write bursts than its write buffer has lines
+  localparam int unsigned WrBursts    = (WrBufLines < 32) ? WrBufLines : 32;
   localparam int unsigned BurstIdxW   = $clog2(WrBursts);
   localparam int unsigned BankQDepth  = 4;
   localparam int unsigned RQueueDepth = 3;

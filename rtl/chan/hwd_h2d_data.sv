@@ -29,9 +29,10 @@ module hwd_h2d_data
   localparam int unsigned Depth    = H2dLaneDepth;
   localparam int unsigned PtrW     = $clog2(Depth);
   localparam int unsigned CountW   = $clog2(Depth + 1);
-  // The register file wrapper tiles 64-row macros, so the lane uses the lower
-  // half of one 64-row array.
-  localparam int unsigned RamDepth = 64;
+  // The register file wrapper tiles 64-row macros, so a lane deeper than 16
+  // halves uses the lower part of one 64-row array. A lane of 16 halves or
+  // fewer fits in flops, where the wrapper needs no tile.
+  localparam int unsigned RamDepth = (Depth > 16) ? 64 : Depth;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
 
   typedef struct packed {
