@@ -940,12 +940,30 @@ Block                Property                                    Sizes          
 ``hwd_axi_bank_q``   requests at the bank never exceed the       4 retry slots,      smtbmc yices,
                      retry slots, every refusal finds a slot     2 address bits,     bounded to 12
                                                                  16 buffer indices   cycles
+``hwd_snoop_eng``    no response without an accepted snoop and   4 slots,            smtbmc yices,
+                     none twice, a slot keeps its snoop until    3 address bits      k-induction at
+                     the response and is returned as a credit                        depth 4,
+                     only after it                                                   unbounded
 ===================  ==========================================  ==================  ================
 
 The bank queue check is bounded because induction starts from list states
 that reset never reaches, and the checker does not yet carry the invariants
 that exclude them. Twelve cycles are enough for every retry list to fill and
 drain once.
+
+The snoop engine is read in the small configuration of the product RTL. Its
+checker holds invariants that tie the checker's reference state to the
+block's registers (slot counts, slot order and the op registers). These are
+proved along with the properties and make them inductive at depth 4, which
+abc pdr does not reach within the time limit. The snoop engine checker marks one accepted snoop, chosen freely, with
+its own UQID, and the other snoops share a second UQID. The engine only
+echoes the UQID, so no behavior is lost. Data payloads are constant because no
+property depends on them.
+
+The bank returns a result only for a slot whose op it has taken or whose
+snoop is parked, and sends snoop lines only to slots that wait for cache
+data. Every other input, including the grants and the ready signals, is
+free.
 
 Every block proof was made to fail by one wrong line planted in a copy of
 the block, never in the product sources.

@@ -639,4 +639,36 @@ module hwd_snoop_eng
   `HWD_COVER(c_vb_copy_wait, (|vb_copy_q) && !vb_rd_line_i.valid, clk_i, rst_ni)
   `HWD_COVER(c_vb_copy_two, !$onehot0(vb_copy_q), clk_i, rst_ni)
 
+  // ===========================================================================
+  // One response per snoop
+  // ===========================================================================
+
+  // These flags exist for the checks below only, so they are left out of
+  // synthesis like the checks themselves.
+`ifndef SYNTHESIS
+  slot_vec_t answered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answered_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSnpSlots; s++) begin
+        if (accept && (accept_slot == snp_slot_t'(s))) begin
+          answered_q[s] <= 1'b0;
+        end else if (rsp_take && (rsp_slot_q == snp_slot_t'(s))) begin
+          answered_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
+  `HWD_ASSERT(a_rsp_accepted, rsp_take |-> live[rsp_slot_q] && !answered_q[rsp_slot_q], clk_i,
+              rst_ni)
+
+  for (genvar s = 0; s < NumSnpSlots; s++) begin : g_answer_chk
+    `HWD_ASSERT(a_free_answered, live[s] && (state_d[s] == SlotFree) |->
+                answered_q[s] || (rsp_take && (rsp_slot_q == snp_slot_t'(s))), clk_i, rst_ni)
+  end
+
 endmodule
