@@ -944,6 +944,14 @@ Block                Property                                    Sizes          
                      none twice, a slot keeps its snoop until    3 address bits      k-induction at
                      the response and is returned as a credit                        depth 4,
                      only after it                                                   unbounded
+``hwd_trk_slice``    a tracker is live from its allocation to    4 trackers,         smtbmc yices,
+                     its retire, a free entry is offered only    2 lines             k-induction at
+                     while free, and no op is granted after                          depth 4,
+                     its completion                                                  unbounded
+``hwd_trk_slice``    no two live trackers of one line both own   4 trackers,         smtbmc yices,
+                     it, and a chained tracker is granted an op  2 lines             k-induction at
+                     only after every tracker allocated ahead                        depth 4,
+                     of it on the line has retired                                   unbounded
 ===================  ==========================================  ==================  ================
 
 The bank queue check is bounded because induction starts from list states
@@ -951,19 +959,25 @@ that reset never reaches, and the checker does not yet carry the invariants
 that exclude them. Twelve cycles are enough for every retry list to fill and
 drain once.
 
-The snoop engine is read in the small configuration of the product RTL. Its
-checker holds invariants that tie the checker's reference state to the
-block's registers (slot counts, slot order and the op registers). These are
-proved along with the properties and make them inductive at depth 4, which
-abc pdr does not reach within the time limit. The snoop engine checker marks one accepted snoop, chosen freely, with
+The snoop engine and the tracker slice are read in the small configuration
+of the product RTL. Their checkers hold invariants that tie the checker's
+reference state to the block's registers (slot counts, the op stage, chain
+links and allocation order). These are proved along with the properties and
+make them inductive at depth 4, which abc pdr does not reach within the time
+limit. The snoop engine checker marks one accepted snoop, chosen freely, with
 its own UQID, and the other snoops share a second UQID. The engine only
-echoes the UQID, so no behavior is lost. Data payloads are constant because no
-property depends on them.
+echoes the UQID, so no behavior is lost. Data payloads are constant in both
+checkers because no property depends on them.
 
-The bank returns a result only for a slot whose op it has taken or whose
-snoop is parked, and sends snoop lines only to slots that wait for cache
-data. Every other input, including the grants and the ready signals, is
-free.
+The neighbors are modeled as follows. The bank returns a result only for a
+slot whose op it has taken or whose snoop is parked, and sends snoop lines
+only to slots that wait for cache data. The pipeline allocates only the
+offered tracker, chains a request to a line whose trackers hold a way on the
+head of that line, and gives a chained request a way. It sends a retire or
+replay result only for a tracker whose op it has taken, and parks snoops only
+on trackers that have GO. The flush range is inactive, and commit lines are
+loaded only once they are reserved. Every other input, including the grants,
+the H2D Response and Data messages and the ready signals, is free.
 
 Every block proof was made to fail by one wrong line planted in a copy of
 the block, never in the product sources.

@@ -16,7 +16,7 @@ command -v sby >/dev/null || { echo "FAIL sby not found"; exit 1; }
 blocks=(hwd_fifo hwd_rr_arb hwd_credit_tx hwd_credit_rx hwd_trk_pick hwd_axi_bank_q)
 
 # snoop engine and tracker slice, read at small size
-blocks+=(hwd_snoop_eng)
+blocks+=(hwd_snoop_eng hwd_trk_slice)
 
 # one sby run per task, a bounded one naming its depth
 prove() {

@@ -532,4 +532,55 @@ module hwd_trk_slice
   `HWD_COVER(c_trk_dpark_granted, dpark_valid_i && op_fire && (op_o.idx == dpark_i.idx),
              clk_i, rst_ni)
 
+  // ===========================================================================
+  // Completion, ownership and chain order
+  // ===========================================================================
+
+  // The flags and vectors below feed the checks only, so they are left out
+  // of synthesis like the checks themselves.
+`ifndef SYNTHESIS
+  logic [TrkPerBank-1:0] completed_q;
+  logic [TrkPerBank-1:0] owner_vec;
+  logic [TrkPerBank-1:0] go_clash;
+  logic [TrkPerBank-1:0] replay_clash;
+  logic [TrkPerBank-1:0] ahead_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completed_q <= '0;
+    end else begin
+      for (int i = 0; i < TrkPerBank; i++) begin
+        if (alloc_valid_i && (alloc_i.idx == trk_idx_t'(i))) begin
+          completed_q[i] <= 1'b0;
+        end else if (op_fire && (op_o.idx == trk_idx_t'(i)) && (op_o.kind == TrkOpComplete)) begin
+          completed_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Ownership is only gained at a GO or an owned replay, so the other owners
+  // of the line are compared there instead of pairwise in every cycle.
+  for (genvar i = 0; i < TrkPerBank; i++) begin : g_owner
+    assign owner_vec[i]    = live_vec[i] && ctl_q[i].got_go &&
+                             trk_installs(rec_q[i].has_way, rec_q[i].opcode);
+    assign go_clash[i]     = owner_vec[i] && (trk_idx_t'(i) != go_evt.idx) &&
+                             (rec_q[i].addr == rec_q[go_evt.idx].addr);
+    assign replay_clash[i] = owner_vec[i] && (trk_idx_t'(i) != replay_i.idx) &&
+                             (rec_q[i].addr == rec_q[replay_i.idx].addr);
+    assign ahead_live[i]   = live_vec[i] && ctl_q[i].succ_valid && (ctl_q[i].succ == op_o.idx);
+  end
+`endif
+
+  `HWD_ASSERT(a_trk_complete_once, op_fire |-> live_vec[op_o.idx] && !completed_q[op_o.idx],
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_free_not_live, free_valid_o |-> !live_vec[free_idx_o], clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_one_owner_go, go_evt.valid &&
+              trk_installs(rec_q[go_evt.idx].has_way, rec_q[go_evt.idx].opcode) |->
+              go_clash == '0, clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_one_owner_replay, replay_valid_i && (replay_i.outcome == ReplayOwned) |->
+              replay_clash == '0, clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_chain_order, op_fire |-> (ctl_q[op_o.idx].state != TrkChained) &&
+              (ahead_live == '0), clk_i, rst_ni)
+
 endmodule
