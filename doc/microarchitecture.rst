@@ -944,6 +944,10 @@ Block                Property                                    Sizes          
                      none twice, a slot keeps its snoop until    3 address bits      k-induction at
                      the response and is returned as a credit                        depth 4,
                      only after it                                                   unbounded
+``hwd_snoop_eng``    with D2H Response ready in every cycle, a   4 slots,            smtbmc yices,
+                     snoop's response is sent at most 5 cycles   3 address bits      k-induction at
+                     after its result, which for a parked snoop                      depth 4,
+                     is its tracker's completion                                     unbounded
 ``hwd_trk_slice``    a tracker is live from its allocation to    4 trackers,         smtbmc yices,
                      its retire, a free entry is offered only    2 lines             k-induction at
                      while free, and no op is granted after                          depth 4,
@@ -978,6 +982,14 @@ replay result only for a tracker whose op it has taken, and parks snoops only
 on trackers that have GO. The flush range is inactive, and commit lines are
 loaded only once they are reserved. Every other input, including the grants,
 the H2D Response and Data messages and the ready signals, is free.
+
+The response time proof covers the engine's part of a waiting snoop's
+budget, from the completion's result at T2 to the response, and assumes that
+D2H Response is ready in every cycle. Every cycle that passes over a waiting
+response loads an older one, so the bound is one cycle per slot and one for
+the output register, which is 33 cycles at the full size. An assertion in
+the engine checks the bound at the full size in every simulation, counting
+only the cycles in which the output register could take a response.
 
 Every block proof was made to fail by one wrong line planted in a copy of
 the block, never in the product sources.

@@ -6,6 +6,7 @@
 # that make the properties inductive. abc pdr finds them too slowly.
 [tasks]
 once
+bound
 
 [options]
 mode prove
@@ -15,7 +16,8 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D HWD_SMALL --top hwd_snoop_eng_chk -I . hwd_pkg.sv hwd_snoop_age.sv hwd_snoop_dbuf.sv hwd_snoop_eng.sv hwd_snoop_eng_chk.sv
+once: read_slang -D SYNTHESIS -D HWD_SMALL --top hwd_snoop_eng_chk -I . hwd_pkg.sv hwd_snoop_age.sv hwd_snoop_dbuf.sv hwd_snoop_eng.sv hwd_snoop_eng_chk.sv
+bound: read_slang -G Bound=1 -D SYNTHESIS -D HWD_SMALL --top hwd_snoop_eng_chk -I . hwd_pkg.sv hwd_snoop_age.sv hwd_snoop_dbuf.sv hwd_snoop_eng.sv hwd_snoop_eng_chk.sv
 prep -top hwd_snoop_eng_chk
 memory_map
 opt -fast

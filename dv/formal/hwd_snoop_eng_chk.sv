@@ -1,12 +1,14 @@
 // =============================================================================
-// hwd_snoop_eng_chk.sv : snoop engine answers each accepted snoop once
+// hwd_snoop_eng_chk.sv : snoop engine answers each snoop once, in time
 // =============================================================================
 
 module hwd_snoop_eng_chk
   import hwd_pkg::*;
 #(
   parameter  int unsigned AddrBits = 3,
-  localparam int unsigned CountW   = SnpSlotW + 2
+  parameter  bit          Bound    = 1'b0,
+  localparam int unsigned CountW   = SnpSlotW + 2,
+  localparam int unsigned WaitW    = $clog2(NumSnpSlots + 3)
 ) (
   input logic                               clk_i,
   input logic                               rst_ni,
@@ -239,8 +241,8 @@ module hwd_snoop_eng_chk
   assign watched_state = u_dut.state_q[slot_q];
 
   always_comb begin
-    owing        = '0;
-    occupied     = CountW'(u_dut.free_pend_q) + CountW'(slot_free);
+    owing         = '0;
+    occupied      = CountW'(u_dut.free_pend_q) + CountW'(slot_free);
     watched_only  = 1'b1;
     outputs_match = 1'b1;
     for (int s = 0; s < NumSnpSlots; s++) begin
@@ -263,8 +265,8 @@ module hwd_snoop_eng_chk
     end
   end
 
-  // every pair of live slots is ordered one way, and every offered op names
-  // its own slot
+  // live slots are ordered one way and without a cycle, and every offered
+  // op names its own slot
   logic ages_ordered;
   logic ops_match;
 
@@ -275,10 +277,16 @@ module hwd_snoop_eng_chk
       if (u_dut.u_age.older_q[i][i]) begin
         ages_ordered = 1'b0;
       end
-      for (int j = i + 1; j < NumSnpSlots; j++) begin
-        if ((u_dut.state_q[i] != SlotFree) && (u_dut.state_q[j] != SlotFree) &&
+      for (int j = 0; j < NumSnpSlots; j++) begin
+        if ((i != j) && (u_dut.state_q[i] != SlotFree) && (u_dut.state_q[j] != SlotFree) &&
             (u_dut.u_age.older_q[i][j] == u_dut.u_age.older_q[j][i])) begin
           ages_ordered = 1'b0;
+        end
+        for (int k = 0; k < NumSnpSlots; k++) begin
+          if ((u_dut.state_q[k] != SlotFree) && u_dut.u_age.older_q[i][j] &&
+              u_dut.u_age.older_q[j][k] && !u_dut.u_age.older_q[i][k]) begin
+            ages_ordered = 1'b0;
+          end
         end
       end
     end
@@ -307,6 +315,56 @@ module hwd_snoop_eng_chk
       assert (!(armed_q && pending_q));
       assert (outputs_match);
       assert (!rsp_valid || (rsp.uqid == u_dut.uqid_q[u_dut.rsp_slot_q]));
+    end
+  end
+
+  // ===========================================================================
+  // Response time
+  // ===========================================================================
+
+  // D2H Response credits are available in every cycle. wait_q counts the
+  // cycles from the watched snoop's result, which for a parked snoop is the
+  // completion of its tracker, and older_owing counts the slots that may
+  // still be answered ahead of it.
+  logic [WaitW-1:0]  wait_q;
+  logic [CountW-1:0] older_owing;
+
+  always_comb if (Bound) assume (rsp_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (!pending_q || (accept && req_watch_i)) begin
+      wait_q <= '0;
+    end else if (u_dut.result_done[slot_q]) begin
+      wait_q <= WaitW'(1);
+    end else if ((wait_q != '0) && (wait_q != '1)) begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    older_owing = '0;
+    for (int s = 0; s < NumSnpSlots; s++) begin
+      if (u_dut.u_age.older_q[slot_q][s] && (u_dut.state_q[s] >= SlotQueued) &&
+          (u_dut.state_q[s] <= SlotRespond)) begin
+        older_owing = older_owing + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && Bound && pending_q) begin
+      // Each cycle in which the watched response is not loaded loads an older
+      // one, so the wait and the older slots still owed a response add up to
+      // at most the number of slots.
+      assert (((watched_state == SlotRespond) || (watched_state == SlotRspOut)) ==
+              (wait_q != '0));
+      assert ((watched_state != SlotRespond) ||
+              ((CountW + 1)'(wait_q) + (CountW + 1)'(older_owing) <= (CountW + 1)'(NumSnpSlots)));
+
+      // response sent at most NumSnpSlots + 1 cycles after the result
+      assert (wait_q <= WaitW'(NumSnpSlots + 1));
     end
   end
 

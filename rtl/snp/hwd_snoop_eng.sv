@@ -640,13 +640,15 @@ module hwd_snoop_eng
   `HWD_COVER(c_vb_copy_two, !$onehot0(vb_copy_q), clk_i, rst_ni)
 
   // ===========================================================================
-  // One response per snoop
+  // Snoop responses
   // ===========================================================================
 
   // These flags exist for the checks below only, so they are left out of
   // synthesis like the checks themselves.
 `ifndef SYNTHESIS
-  slot_vec_t answered_q;
+  slot_vec_t         answered_q;
+  logic              rsp_room;
+  logic [CountW-1:0] passed_q   [NumSnpSlots];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -661,14 +663,37 @@ module hwd_snoop_eng
       end
     end
   end
+
+  // cycles in which a waiting response could have been loaded and was not
+  assign rsp_room = !rsp_valid_q || d2h_rsp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSnpSlots; s++) begin
+        passed_q[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NumSnpSlots; s++) begin
+        if (state_q[s] != SlotRespond) begin
+          passed_q[s] <= '0;
+        end else if (rsp_room && !(rsp_load && (rsp_pick == snp_slot_t'(s)))) begin
+          passed_q[s] <= passed_q[s] + 1'b1;
+        end
+      end
+    end
+  end
 `endif
 
   `HWD_ASSERT(a_rsp_accepted, rsp_take |-> live[rsp_slot_q] && !answered_q[rsp_slot_q], clk_i,
               rst_ni)
 
+  // Every cycle that passes over a waiting response loads an older one, so
+  // with credits available a response goes out within NumSnpSlots + 1 cycles
+  // of its result.
   for (genvar s = 0; s < NumSnpSlots; s++) begin : g_answer_chk
     `HWD_ASSERT(a_free_answered, live[s] && (state_d[s] == SlotFree) |->
                 answered_q[s] || (rsp_take && (rsp_slot_q == snp_slot_t'(s))), clk_i, rst_ni)
+    `HWD_ASSERT(a_rsp_wait_bound, passed_q[s] < CountW'(NumSnpSlots), clk_i, rst_ni)
   end
 
 endmodule
