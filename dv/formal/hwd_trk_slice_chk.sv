@@ -343,12 +343,9 @@ module hwd_trk_slice_chk
 
   // These tie the op stage and the allocation order to the tracker table, so
   // that the properties below are inductive.
-  logic    ops_match;
-  logic    kinds_match;
-  logic    chains_match;
-  trk_op_t offered;
-
-  assign offered = op;
+  logic ops_match;
+  logic kinds_match;
+  logic chains_match;
 
   // live trackers that name each tracker as their successor, on its line
   int unsigned preds [TrkPerBank];
@@ -375,11 +372,11 @@ module hwd_trk_slice_chk
       ops_match = 1'b0;
     end
     if (op_valid) begin
-      if (offered.kind == TrkOpReplay) begin
-        ops_match = ops_match && (state[offered.idx] == TrkReplay);
+      if (op.kind == TrkOpReplay) begin
+        ops_match = ops_match && (state[op.idx] == TrkReplay);
       end else begin
-        ops_match = ops_match && (offered.kind == TrkOpComplete) &&
-                    ((state[offered.idx] == TrkIssued) || (state[offered.idx] == TrkCommit));
+        ops_match = ops_match && (op.kind == TrkOpComplete) &&
+                    ((state[op.idx] == TrkIssued) || (state[op.idx] == TrkCommit));
       end
     end
 
