@@ -34,3 +34,13 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY     = fake.*
 export MACRO_PLACE_HALO    = 2 2
+
+# Layout (make pnr). The product sizes come to about two million cells, past
+# what routes on one machine, so make pnr lays out the small size
+# configuration of the same RTL, which keeps every line, port and message
+# width and drops every array to flops.
+export CORE_UTILIZATION    = 40
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.55
+export SKIP_LAST_GASP      = 1

@@ -113,12 +113,12 @@ module hwd_victim_offer
     for (int b = 0; b < NumBanks; b++) begin
       rank[b] = lacking[b] ? '0 : lacking_count;
       for (int k = 1; k < NumBanks; k++) begin
-        if (lacking[b] && lacking[BankW'(b - k)] &&
-            (BankW'(k) <= BankW'(b) - want_ptr_q)) begin
+        if (lacking[b] && lacking[bank_t'(b - k)] &&
+            (bank_t'(k) <= bank_t'(b) - want_ptr_q)) begin
           rank[b] = rank[b] + 1'b1;
         end
-        if (!lacking[b] && need[BankW'(b - k)] && !lacking[BankW'(b - k)] &&
-            (BankW'(k) <= BankW'(b) - rotate_q)) begin
+        if (!lacking[b] && need[bank_t'(b - k)] && !lacking[bank_t'(b - k)] &&
+            (bank_t'(k) <= bank_t'(b) - rotate_q)) begin
           rank[b] = rank[b] + 1'b1;
         end
       end
