@@ -18,7 +18,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage mutants model formal synth clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage mutants model formal synth pnr clean
 
 all: lint elab test
 
@@ -100,6 +100,13 @@ formal:
 
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth
+
+# -----------------------------------------------------------------------------
+# Unit layouts at the small size configuration, outside CI
+# -----------------------------------------------------------------------------
+
+pnr:
+	bash syn/run_pnr.sh $(BUILD)/pnr
 
 clean:
 	rm -rf $(BUILD)

@@ -35,11 +35,11 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY     = fake.*
 export MACRO_PLACE_HALO    = 2 2
 
-# Layout (make pnr). The product sizes come to about two million cells, past
-# what routes on one machine, so make pnr lays out the small size
-# configuration of the same RTL, which keeps every line, port and message
-# width and drops every array to flops.
-export CORE_UTILIZATION    = 40
+# Layout (make pnr). The product sizes come to about two million cells and
+# even the small size configuration to well over 100,000, past what routes on
+# one machine in hours, so make pnr lays out one copy of each unit at the small
+# size, which keeps every line, port and message width.
+export CORE_UTILIZATION    = 30
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.55
