@@ -3,7 +3,7 @@
 # =============================================================================
 
 set clk_period 2604
-set io_delay [expr {$clk_period * 0.3}]
+set io_delay   [expr {$clk_period * 0.3}]
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
