@@ -162,7 +162,7 @@ module hwd_victim_buf
           line_sel[i] = line_i[b].data;
         end
         if (snoop_valid_i[b] && (snoop_i[b].idx == vic_idx_t'(i)) &&
-            (snoop_i[b].opcode != SnpCur)) begin
+            (snoop_i[b].opcode != SnpCur) && valid_q[i]) begin
           take_hit[i] = 1'b1;
         end
       end
@@ -454,6 +454,20 @@ module hwd_victim_buf
   // Assertions
   // ===========================================================================
 
+  // A Cmp can free an entry between a snoop's search at T1 and its update at
+  // T2, so the update may name an entry freed one cycle before.
+`ifndef SYNTHESIS
+  vic_vec_t freed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q <= '0;
+    end else begin
+      freed_q <= cmp_hit;
+    end
+  end
+`endif
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_chk
     `HWD_ASSERT(a_alloc_offered, alloc_valid_i[b] |-> free_valid_o[b], clk_i, rst_ni)
     `HWD_ASSERT(a_alloc_free, alloc_valid_i[b] |-> !valid_q[free_idx_o[b]], clk_i, rst_ni)
@@ -463,7 +477,9 @@ module hwd_victim_buf
                 line_valid_i[b] && line_i[b].dst == DstVictim |->
                 valid_q[line_i[b].vic_idx] && !data_valid_q[line_i[b].vic_idx],
                 clk_i, rst_ni)
-    `HWD_ASSERT(a_snoop_live, snoop_valid_i[b] |-> valid_q[snoop_i[b].idx], clk_i, rst_ni)
+    `HWD_ASSERT(a_snoop_live,
+                snoop_valid_i[b] |-> valid_q[snoop_i[b].idx] || freed_q[snoop_i[b].idx],
+                clk_i, rst_ni)
     `HWD_ASSERT_ONEHOT0(a_search_onehot, match[b], clk_i, rst_ni)
   end
 
