@@ -21,10 +21,12 @@ prove() {
   local name=${block#hwd_}_$task
   local start status=0 verdict
   start=$(date +%s)
+  # A task gets its own prefix folder, because sby keeps one status database
+  # per prefix and tasks running side by side would share it.
   (cd "$formal_dir" && timeout "$time_limit" \
-     sby -f --prefix "$build_dir/${block#hwd_}" "$block.sby" "$task") \
+     sby -f --prefix "$build_dir/$name/${block#hwd_}" "$block.sby" "$task") \
      >"$build_dir/$name.log" 2>&1 || status=$?
-  verdict=$(cut -d' ' -f1 "$build_dir/$name/status" 2>/dev/null || echo NONE)
+  verdict=$(cut -d' ' -f1 "$build_dir/$name/$name/status" 2>/dev/null || echo NONE)
   if [ "$status" -eq 124 ]; then
     echo "FAIL $name: timeout after $time_limit s" >"$build_dir/$name.result"
   elif [ "$status" -ne 0 ] || [ "$verdict" != PASS ]; then
