@@ -32,6 +32,10 @@ timeout_s="${HWD_TEST_TIMEOUT:-300}"
 # options the data belongs to.
 coverage="${HWD_TEST_COVERAGE:-}"
 
+# HWD_TEST_DEFINES holds further Verilator options for the model, usually
+# defines (for example +define+HWD_SMALL). They are part of the stamp.
+defines="${HWD_TEST_DEFINES:-}"
+
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
 start_s="$(date +%s)"
@@ -46,7 +50,8 @@ start_s="$(date +%s)"
 source_stamp() {
   (cd "$root" && find dv/tb dv/ref dv/tests -type f | LC_ALL=C sort | xargs sha256sum
    cd "$HWD_ROOT" && find rtl -type f | LC_ALL=C sort | xargs sha256sum
-   echo "$coverage") | sha256sum | cut -d' ' -f1
+   echo "$coverage"
+   echo "$defines") | sha256sum | cut -d' ' -f1
 }
 
 # HWD_TEST_STAMP_ONLY=1 prints the stamp the options would give and stops.
@@ -83,7 +88,7 @@ fi
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --top-module hwd_tb_top -Mdir "$build/obj" -o Vhwd_tb -j "$build_jobs" \
     -CFLAGS "$opt" --output-split 20000 --output-split-cfuncs 2000 \
-    --x-assign unique --x-initial unique $instrument \
+    --x-assign unique --x-initial unique $defines $instrument \
     -f "$HWD_ROOT/rtl/macros.f" -f "$HWD_ROOT/rtl/hwd_dcoh.f" \
     +incdir+"$root/dv/tb" \
     "$root/dv/tb/hwd_tb_pkg.sv" \
