@@ -129,9 +129,15 @@ package hwd_tb_pkg;
     return addr >>> LineOffW;
   endfunction
 
+  // Tests name sets of the full-size cache. A set past the configured count
+  // wraps onto a real set and moves its lines to a tag above SetFoldShift,
+  // so the lines a test names stay distinct in the small configuration.
+  localparam int SetFoldShift = 16;
+
   // line address of way-sharing line `k` in bank `bank`, set `set`
   function automatic longint set_line(int bank, int set, int k);
-    return (longint'(k + 1) << (BankW + SetW)) | (longint'(set) << BankW) | longint'(bank);
+    longint tag = longint'(k + 1) + (longint'(set / NumSets) << SetFoldShift);
+    return (tag << (BankW + SetW)) | (longint'(set % NumSets) << BankW) | longint'(bank);
   endfunction
 
 endpackage
