@@ -588,8 +588,16 @@
   localparam longint RangeBase  = longint'(1) << (BankW + SetW);
   localparam longint RangeLimit = (longint'(17) << (BankW + SetW)) - 1;
 
+  localparam int     RangeTags  = 16;
+
   function automatic bit in_range(longint line);
     return line >= RangeBase && line <= RangeLimit;
+  endfunction
+
+  // A set past the configured count takes a later tag of the range instead
+  // of a tag above it, so the line stays inside the range in a small build.
+  function automatic longint range_line(int bank, int set);
+    return set_line(bank, set % NumSets, (set / NumSets) % RangeTags);
   endfunction
 
   task automatic flush_start(bit all, longint base, longint limit);
@@ -1641,8 +1649,8 @@
     int     written_before[longint];
     int     evicts_before[longint];
     for (int k = 0; k < 24; k++) begin
-      pool.push_back(set_line(k % NumBanks, 5 * k + 2, 0));
-      in_pool.push_back(set_line(k % NumBanks, 5 * k + 2, 0));
+      pool.push_back(range_line(k % NumBanks, 5 * k + 2));
+      in_pool.push_back(range_line(k % NumBanks, 5 * k + 2));
     end
     for (int k = 0; k < 24; k++) pool.push_back(set_line(k % NumBanks, 5 * k + 3, 16));
     wait_init();
@@ -1656,8 +1664,8 @@
 
     // misses in range held across the start
     for (int b = 0; b < NumBanks; b++) begin
-      held.push_back(set_line(b, 240 + b, 0));
-      u_host.hold(set_line(b, 240 + b, 0), 1'b1);
+      held.push_back(range_line(b, 240 + b));
+      u_host.hold(range_line(b, 240 + b), 1'b1);
     end
     read(0, mk(15, held[0] * LineBytes));
     write(1, mk(15, held[1] * LineBytes), 1'b1);
