@@ -5,6 +5,7 @@
   localparam int WaysCases = 8;
   localparam int WaysSet0  = 180;
 
+  // Ways and touch counts are for sixteen ways and wrap in a smaller set.
   localparam int WaysDropped[WaysCases] = '{0, 15, 7, 3, 12, 9, 1, 14};
   localparam int WaysTouches[WaysCases] = '{0, 3, 15, 8, 1, 12, 5, 10};
 
@@ -84,7 +85,7 @@
   task automatic ways_case(int index);
     int     bank    = index % NumBanks;
     int     set     = WaysSet0 + index;
-    int     dropped = WaysDropped[index];
+    int     dropped = WaysDropped[index] % NumWays;
     longint line[NumWays];
     longint fresh   = set_line(bank, set, NumWays);
     int     order[$];
@@ -112,7 +113,7 @@
     // touches, ending on the line to drop
     for (int k = 0; k < NumWays; k++) if (k != dropped) order.push_back(k);
     order.shuffle();
-    while (order.size() > WaysTouches[index]) void'(order.pop_back());
+    while (order.size() > WaysTouches[index] % NumWays) void'(order.pop_back());
     order.push_back(dropped);
     requests = ways_req_count;
     foreach (order[i]) read_line(i % NumPorts, line[order[i]]);
