@@ -9,7 +9,8 @@
   localparam int     ResendHotSets    = 8;
   localparam int     ResendOwnedSets  = 32;
   localparam int     ResendMissSet0   = 64;
-  localparam int     ResendMissSets   = NumSets - ResendMissSet0;
+  localparam int     ResendMissSets   = (NumSets > ResendMissSet0) ? NumSets - ResendMissSet0
+                                                                    : NumSets;
   localparam int     ResendReadPct    = 20;
   localparam int     ResendPartialPct = 70;
   localparam int     ResendSnoopPct   = 85;
@@ -57,6 +58,7 @@
   int            resend_req_count;
   longint        resend_line_snoop[longint];
   longint        resend_evict_at[longint][$];
+  longint        resend_install_at[longint];
   resend_plan_t  resend_plan[longint];
   resend_snoop_t resend_snoops[$];
   int            resend_open[longint];
@@ -64,6 +66,7 @@
   longint        resend_write_at[longint][$];
 
   bit            resend_active;
+  bit            resend_install_on;
   bit            resend_plan_on;
   bit            resend_feed_on;
   bit            resend_sample_on;
@@ -77,6 +80,7 @@
   longint        resend_read_groups[$];
   int            resend_group_next;
   int            resend_dropped;
+  int            resend_dropped_s;
   int            resend_trk_max;
 
   // ===========================================================================
@@ -239,6 +243,14 @@
       resend_open.delete(done_q[i]);
     end
   endfunction
+
+  // Requests are noted until the end of the test, because the drain after
+  // the load still installs lines that can push an S line out.
+  always @(posedge clk) begin
+    if (resend_install_on && d2h_req_valid &&
+        !(d2h_req.opcode inside {D2hCleanEvict, D2hDirtyEvict}))
+      resend_install_at[longint'(d2h_req.addr)] = cycle;
+  end
 
   always @(posedge clk) begin
     if (resend_active && u_host.trace) begin
@@ -415,6 +427,20 @@
   // Final state
   // ===========================================================================
 
+  // An S line leaves without a message, and only to make room for a line
+  // installed in its set. Such a line may answer RspIHitI, so the sweep
+  // accepts that answer once another line of its bank and set was requested
+  // after its own last request.
+  function automatic bit resend_may_drop(longint line);
+    longint set_mask = (longint'(1) << (BankW + SetW)) - 1;
+    longint own_at   = resend_install_at.exists(line) ? resend_install_at[line] : -1;
+    foreach (resend_install_at[other])
+      if (other != line && (other & set_mask) == (line & set_mask) &&
+          resend_install_at[other] > own_at)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Every line the test touched is snooped with SnpInv, 32 at a time, and its
   // host copy must then be the latest value.
   task automatic resend_sweep(longint lines[$]);
@@ -422,17 +448,20 @@
       automatic int          count = (lines.size() - first < NumSnpSlots) ? lines.size() - first
                                                                            : NumSnpSlots;
       automatic bit          known[NumSnpSlots];
+      automatic bit          shared[NumSnpSlots];
       automatic d2h_rsp_op_e want[NumSnpSlots];
       for (int i = 0; i < count; i++) begin
         mesi_e state;
-        known[i] = race_model_state(lines[first + i], state);
-        want[i]  = snoop_expect(SnpInv, state);
+        known[i]  = race_model_state(lines[first + i], state);
+        shared[i] = known[i] && state == MesiS && resend_may_drop(lines[first + i]);
+        want[i]   = snoop_expect(SnpInv, state);
         u_host.script_snoop(lines[first + i], SnpInv);
       end
       for (int i = 0; i < count; i++) begin
         string what = $sformatf("final SnpInv to line 0x%0h", lines[first + i]);
         race_wait_snoop(lines[first + i], what);
-        if (known[i]) race_expect_rsp(lines[first + i], want[i], what);
+        if (shared[i] && u_host.rsp_last[lines[first + i]] == int'(RspIHitI)) resend_dropped_s++;
+        else if (known[i]) race_expect_rsp(lines[first + i], want[i], what);
         race_host_copy(lines[first + i], what);
       end
     end
@@ -465,6 +494,7 @@
     wait_init();
     all_ports_quiet();
     u_host.bound_clear();
+    resend_install_on = 1'b1;
 
     // hot and owned lines in M
     for (int s = 0; s < ResendOwnedSets; s++)
@@ -615,7 +645,8 @@
     foreach (resend_read_groups[i])
       for (int b = 0; b < NumBanks; b++) lines.push_back(resend_read_groups[i] + b);
     resend_sweep(lines);
-    $display("snoop_write_load: final SnpInv and host copy checked on %0d lines", lines.size());
+    $display("snoop_write_load: final SnpInv and host copy checked on %0d lines, %0d S lines %s",
+             lines.size(), resend_dropped_s, "left by a later install in their set");
   endtask
 
   // ===========================================================================
