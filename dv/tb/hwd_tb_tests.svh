@@ -166,12 +166,23 @@
 
   // makes an M victim and returns its line and CQID with its WritePull held
   task automatic make_victim(int set, int base, output longint line, output int cqid);
-    int n = 0;
-    u_host.evict_cqid_last = -1;
-    for (int k = 0; k <= NumWays; k++) begin
+    int n         = 0;
+    bit hold_pull = u_host.hold_pull;
+    bit hold_cmp  = u_host.hold_cmp;
+
+    // In a small build the set can still hold lines of an earlier step, and
+    // their evictions must finish before the caller's holds apply.
+    u_host.hold_pull = 1'b0;
+    u_host.hold_cmp  = 1'b0;
+    for (int k = 0; k < NumWays; k++) begin
       write(k % NumPorts, mk(k % 16, set_line(0, set, base + k) * LineBytes), 1'b1);
-      if (k < NumWays) wait_idle();
+      wait_idle();
     end
+
+    u_host.hold_pull       = hold_pull;
+    u_host.hold_cmp        = hold_cmp;
+    u_host.evict_cqid_last = -1;
+    write(NumWays % NumPorts, mk(NumWays % 16, set_line(0, set, base + NumWays) * LineBytes), 1'b1);
     while (u_host.evict_cqid_last < 0) begin
       clocks(1);
       if (++n > 5000) finish_test("no eviction after 17 writes to one set");

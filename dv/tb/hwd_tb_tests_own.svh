@@ -230,12 +230,23 @@
   // The seventeenth owned read of a set evicts one of sixteen E lines.
   task automatic own_make_victim(int bank, int set, int port, output longint line,
                                  output int cqid);
-    int n = 0;
-    u_host.evict_cqid_last = -1;
-    for (int k = 0; k <= NumWays; k++) begin
+    int n         = 0;
+    bit hold_pull = u_host.hold_pull;
+    bit hold_cmp  = u_host.hold_cmp;
+
+    // In a small build the set can still hold lines of an earlier step, and
+    // their evictions must finish before the caller's holds apply.
+    u_host.hold_pull = 1'b0;
+    u_host.hold_cmp  = 1'b0;
+    for (int k = 0; k < NumWays; k++) begin
       read(port, mk(k % 16, set_line(bank, set, k) * LineBytes));
-      if (k < NumWays) wait_idle();
+      wait_idle();
     end
+
+    u_host.hold_pull       = hold_pull;
+    u_host.hold_cmp        = hold_cmp;
+    u_host.evict_cqid_last = -1;
+    read(port, mk(NumWays % 16, set_line(bank, set, NumWays) * LineBytes));
     while (u_host.evict_cqid_last < 0) begin
       clocks(1);
       if (++n > 5000) finish_test("no eviction after 17 owned reads of one set");
