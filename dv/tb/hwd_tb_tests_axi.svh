@@ -8,8 +8,12 @@
   localparam longint      LongPage0    = 16;
   localparam longint      PageBytes    = 4096;
 
-  localparam int          WbufLines    = 64;
-  localparam int          WbufBursts   = 32;
+  localparam int          WbufLines    = WrBufLines;
+  localparam int          WbufBurstCap = 32;
+
+  // A port holds 32 write bursts, and a smaller write buffer holds fewer,
+  // because every burst keeps at least one of its lines.
+  localparam int          WbufBursts   = (WbufLines < WbufBurstCap) ? WbufLines : WbufBurstCap;
   localparam int          WbufLinesPer = 4;
   localparam int          WbufLong     = 20;
   localparam int          WbufShort    = 40;
