@@ -940,12 +940,34 @@ Block                Property                                    Sizes          
 ``hwd_axi_bank_q``   requests at the bank never exceed the       4 retry slots,      smtbmc yices,
                      retry slots, every refusal finds a slot     2 address bits,     bounded to 12
                                                                  16 buffer indices   cycles
+``hwd_victim_buf``   with its offers, every allocated line gets  small size,         abc pdr,
+                     one eviction request, one pull line with    3 address bits      unbounded
+                     the enables the snoop rule gives and one
+                     release, offers name free entries, each
+                     to one bank, and the live count matches a
+                     reference count
+``hwd_axi_port``     per ID, R bursts follow AR order with       small size, 2 IDs,  abc bmc3,
+                     contiguous beats and last on the final      bursts of 1 or 2    bounded to 12
+                     beat, and B follows AW order once all W     beats, lines        cycles
+                     beats are in                                starting in bank 0
 ===================  ==========================================  ==================  ================
 
 The bank queue check is bounded because induction starts from list states
 that reset never reaches, and the checker does not yet carry the invariants
 that exclude them. Twelve cycles are enough for every retry list to fill and
 drain once.
+
+The port check watches one ID, chosen freely at reset, and gives every line
+of a burst one tag bit taken from its address above the 4 KiB page. The banks
+return that bit in every data bit of the line and as the error bit of a
+write, so a burst returned or answered out of turn shows a wrong tag in R
+data or in the B response. The check is bounded because its invariant would
+have to tie the reference queues to the per-ID lists inside the port, and
+abc pdr does not find one within the time limit. Twelve cycles are enough
+for a line of the second burst of an ID to reach the port ahead of the line
+of the first, and for two R bursts or two B responses of one ID to return.
+Payload registers without reset start at zero in this check,
+so that the address bits held at zero drop out of the model.
 
 Every block proof was made to fail by one wrong line planted in a copy of
 the block, never in the product sources.

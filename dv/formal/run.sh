@@ -15,6 +15,9 @@ command -v sby >/dev/null || { echo "FAIL sby not found"; exit 1; }
 
 blocks=(hwd_fifo hwd_rr_arb hwd_credit_tx hwd_credit_rx hwd_trk_pick hwd_axi_bank_q)
 
+# The port order and victim buffer proofs take longest, so they start first.
+blocks=(hwd_axi_port hwd_victim_buf "${blocks[@]}")
+
 # one sby run per task, a bounded one naming its depth
 prove() {
   local block=$1 task=$2 depth=$3
