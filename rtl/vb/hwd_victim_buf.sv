@@ -486,4 +486,32 @@ module hwd_victim_buf
   `HWD_ASSERT_KNOWN(a_rsp_known, h2d_rsp_valid_i, clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_release_known, release_valid_o, clk_i, rst_ni)
 
+  // every entry is evicted once, pulled once and released once
+`ifndef SYNTHESIS
+  mesi_e    req_state;
+  line_be_t pull_be;
+
+  assign req_state = state_q[req_idx_q];
+  assign pull_be   = taken_q[pull_idx_q] ? '0 : '1;
+
+  `HWD_ASSERT(a_req_entry, d2h_req_valid_o |->
+              (d2h_req_o.cqid == CqidW'(VicCqidBase) + CqidW'(req_idx_q)) &&
+              (d2h_req_o.addr == addr_q[req_idx_q]), clk_i, rst_ni)
+  `HWD_ASSERT(a_req_opcode, d2h_req_valid_o |->
+              (d2h_req_o.opcode == ((req_state == MesiM) ? D2hDirtyEvict : D2hCleanEvict)),
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_pull_once, d2h_data_valid_o |->
+              !pull_sent_q[pull_idx_q] && data_valid_q[pull_idx_q] &&
+              (d2h_data_o.uqid == pull_uqid_q[pull_idx_q]), clk_i, rst_ni)
+  `HWD_ASSERT(a_pull_enables, d2h_data_valid_o |-> (d2h_data_o.be == pull_be), clk_i, rst_ni)
+  `HWD_ASSERT(a_cmp_after_pull, cmp_ok |-> !(d2h_data_valid_o && (pull_idx_q == rsp_idx)),
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_req_owed, (valid_q & ~req_sent_q & ~req_done) != '0 |=> d2h_req_valid_o,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_pull_owed,
+              (valid_q & pulled_q & data_valid_q & ~pull_sent_q & ~pull_out_done) != '0 |=>
+              d2h_data_valid_o, clk_i, rst_ni)
+  `HWD_ASSERT(a_live_count, 32'(live_count_o) == 32'($countones(valid_q)), clk_i, rst_ni)
+`endif
+
 endmodule
