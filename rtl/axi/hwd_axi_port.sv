@@ -343,4 +343,97 @@ module hwd_axi_port
                 resend_ready_o[b] && !resend_i[b].urgent |-> (resend_urgent == '0), clk_i, rst_ni)
   end
 
+  // ===========================================================================
+  // Per-ID order of R and B
+  // ===========================================================================
+
+  // The lengths of open read bursts and the counts of finished write bursts
+  // are kept per ID in simulation only, as the reference for the checks.
+`ifndef SYNTHESIS
+  localparam int unsigned OpenDepth = RdBufLines + 8;
+  localparam int unsigned OpenW     = $clog2(OpenDepth + 1);
+  localparam int unsigned OpenPtrW  = $clog2(OpenDepth);
+  localparam int unsigned AwWaits   = 4;
+  localparam int unsigned AwWaitW   = $clog2(AwWaits + 1);
+  localparam int unsigned AwIdxW    = $clog2(AwWaits);
+
+  function automatic logic [OpenPtrW-1:0] open_next(logic [OpenPtrW-1:0] ptr);
+    return (32'(ptr) == OpenDepth - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  logic [AxiLenW-1:0] r_len_q [NumIds][OpenDepth];
+  logic [OpenPtrW-1:0] r_head_q [NumIds];
+  logic [OpenPtrW-1:0] r_tail_q [NumIds];
+  logic [OpenW-1:0]    r_open_q [NumIds];
+  logic [AxiLenW-1:0]  r_beat_q [NumIds];
+  axi_id_t             aw_wait_q [AwWaits];
+  logic [AwWaitW-1:0]  aw_wait_count_q;
+  logic [OpenW-1:0]    b_owed_q [NumIds];
+  logic                ar_take;
+  logic                r_take;
+  logic                aw_take;
+  logic                w_end;
+  logic                b_take;
+  axi_id_t             w_end_id;
+
+  assign ar_take  = ar_valid_i && ar_ready_o;
+  assign r_take   = r_valid_o && r_ready_i;
+  assign aw_take  = aw_valid_i && aw_ready_o;
+  assign w_end    = w_valid_i && w_ready_o && w_i.last;
+  assign b_take   = b_valid_o && b_ready_i;
+  assign w_end_id = aw_wait_q[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_wait_count_q <= '0;
+      for (int unsigned i = 0; i < NumIds; i++) begin
+        r_head_q[i] <= '0;
+        r_tail_q[i] <= '0;
+        r_open_q[i] <= '0;
+        r_beat_q[i] <= '0;
+        b_owed_q[i] <= '0;
+      end
+    end else begin
+      // read bursts
+      if (ar_take) begin
+        r_len_q[ar_i.id][r_tail_q[ar_i.id]] <= ar_i.len;
+        r_tail_q[ar_i.id] <= open_next(r_tail_q[ar_i.id]);
+      end
+      if (r_take) begin
+        r_beat_q[r_o.id] <= r_o.last ? '0 : r_beat_q[r_o.id] + 1'b1;
+      end
+      if (r_take && r_o.last) begin
+        r_head_q[r_o.id] <= open_next(r_head_q[r_o.id]);
+      end
+      for (int unsigned i = 0; i < NumIds; i++) begin
+        r_open_q[i] <= r_open_q[i] + OpenW'(ar_take && (ar_i.id == axi_id_t'(i))) -
+                       OpenW'(r_take && r_o.last && (r_o.id == axi_id_t'(i)));
+      end
+
+      // write bursts, whose W beats follow the AWs in order
+      aw_wait_count_q <= aw_wait_count_q + AwWaitW'(aw_take) - AwWaitW'(w_end);
+      if (w_end) begin
+        for (int unsigned k = 0; k + 1 < AwWaits; k++) begin
+          aw_wait_q[k] <= aw_wait_q[k+1];
+        end
+      end
+      if (aw_take) begin
+        aw_wait_q[AwIdxW'(aw_wait_count_q - AwWaitW'(w_end))] <= aw_i.id;
+      end
+      for (int unsigned i = 0; i < NumIds; i++) begin
+        b_owed_q[i] <= b_owed_q[i] + OpenW'(w_end && (w_end_id == axi_id_t'(i))) -
+                       OpenW'(b_take && (b_o.id == axi_id_t'(i)));
+      end
+    end
+  end
+
+  `HWD_ASSERT(a_r_open_room, ar_take |-> 32'(r_open_q[ar_i.id]) < OpenDepth, clk_i, rst_ni)
+  `HWD_ASSERT(a_r_owed, r_valid_o |-> r_open_q[r_o.id] != '0, clk_i, rst_ni)
+  `HWD_ASSERT(a_r_burst_beats, r_valid_o |-> r_o.last == (r_beat_q[r_o.id] ==
+              r_len_q[r_o.id][r_head_q[r_o.id]]), clk_i, rst_ni)
+  `HWD_ASSERT(a_w_after_aw, w_valid_i && w_ready_o |-> aw_wait_count_q != '0, clk_i, rst_ni)
+  `HWD_ASSERT(a_aw_wait_room, aw_take |-> aw_wait_count_q < AwWaitW'(AwWaits), clk_i, rst_ni)
+  `HWD_ASSERT(a_b_owed, b_valid_o |-> b_owed_q[b_o.id] != '0, clk_i, rst_ni)
+`endif
+
 endmodule
