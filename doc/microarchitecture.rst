@@ -950,6 +950,22 @@ Block                Property                                    Sizes          
                      contiguous beats and last on the final      bursts of 1 or 2    bounded to 12
                      beat, and B follows AW order once all W     beats, lines        cycles
                      beats are in                                starting in bank 0
+``hwd_snoop_eng``    no response without an accepted snoop and   4 slots,            smtbmc yices,
+                     none twice, a slot keeps its snoop until    3 address bits      k-induction at
+                     the response and is returned as a credit                        depth 4,
+                     only after it                                                   unbounded
+``hwd_snoop_eng``    with D2H Response ready in every cycle, a   4 slots,            smtbmc yices,
+                     snoop's response is sent at most 5 cycles   3 address bits      k-induction at
+                     after its result, which for a parked snoop                      depth 4,
+                     is its tracker's completion                                     unbounded
+``hwd_trk_slice``    a tracker is live from its allocation to    4 trackers,         smtbmc yices,
+                     its retire, a free entry is offered only    2 lines             k-induction at
+                     while free, and no op is granted after                          depth 4,
+                     its completion                                                  unbounded
+``hwd_trk_slice``    no two live trackers of one line both own   4 trackers,         smtbmc yices,
+                     it, and a chained tracker is granted an op  2 lines             k-induction at
+                     only after every tracker allocated ahead                        depth 4,
+                     of it on the line has retired                                   unbounded
 ===================  ==========================================  ==================  ================
 
 The bank queue check is bounded because induction starts from list states
@@ -966,8 +982,36 @@ have to tie the reference queues to the per-ID lists inside the port, and
 abc pdr does not find one within the time limit. Twelve cycles are enough
 for a line of the second burst of an ID to reach the port ahead of the line
 of the first, and for two R bursts or two B responses of one ID to return.
-Payload registers without reset start at zero in this check,
-so that the address bits held at zero drop out of the model.
+Payload registers without reset start at zero in this check, so that the
+address bits held at zero drop out of the model.
+
+The snoop engine and the tracker slice are read in the small configuration
+of the product RTL. Their checkers hold invariants that tie the checker's
+reference state to the block's registers (slot counts, the op stage, chain
+links and allocation order). These are proved along with the properties and
+make them inductive at depth 4, which abc pdr does not reach within the time
+limit. The snoop engine checker marks one accepted snoop, chosen freely, with
+its own UQID, and the other snoops share a second UQID. The engine only
+echoes the UQID, so no behavior is lost. Data payloads are constant in both
+checkers because no property depends on them.
+
+The neighbors are modeled as follows. The bank returns a result only for a
+slot whose op it has taken or whose snoop is parked, and sends snoop lines
+only to slots that wait for cache data. The pipeline allocates only the
+offered tracker, chains a request to a line whose trackers hold a way on the
+head of that line, and gives a chained request a way. It sends a retire or
+replay result only for a tracker whose op it has taken, and parks snoops only
+on trackers that have GO. The flush range is inactive, and commit lines are
+loaded only once they are reserved. Every other input, including the grants,
+the H2D Response and Data messages and the ready signals, is free.
+
+The response time proof covers the engine's part of a waiting snoop's
+budget, from the completion's result at T2 to the response, and assumes that
+D2H Response is ready in every cycle. Every cycle that passes over a waiting
+response loads an older one, so the bound is one cycle per slot and one for
+the output register, which is 33 cycles at the full size. An assertion in
+the engine checks the bound at the full size in every simulation, counting
+only the cycles in which the output register could take a response.
 
 Every block proof was made to fail by one wrong line planted in a copy of
 the block, never in the product sources.

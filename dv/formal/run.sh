@@ -15,6 +15,9 @@ command -v sby >/dev/null || { echo "FAIL sby not found"; exit 1; }
 
 blocks=(hwd_fifo hwd_rr_arb hwd_credit_tx hwd_credit_rx hwd_trk_pick hwd_axi_bank_q)
 
+# snoop engine and tracker slice, read at small size
+blocks+=(hwd_snoop_eng hwd_trk_slice)
+
 # The port order and victim buffer proofs take longest, so they start first.
 blocks=(hwd_axi_port hwd_victim_buf "${blocks[@]}")
 
@@ -24,10 +27,12 @@ prove() {
   local name=${block#hwd_}_$task
   local start status=0 verdict
   start=$(date +%s)
+  # A task gets its own prefix folder, because sby keeps one status database
+  # per prefix and tasks running side by side would share it.
   (cd "$formal_dir" && timeout "$time_limit" \
-     sby -f --prefix "$build_dir/${block#hwd_}" "$block.sby" "$task") \
+     sby -f --prefix "$build_dir/$name/${block#hwd_}" "$block.sby" "$task") \
      >"$build_dir/$name.log" 2>&1 || status=$?
-  verdict=$(cut -d' ' -f1 "$build_dir/$name/status" 2>/dev/null || echo NONE)
+  verdict=$(cut -d' ' -f1 "$build_dir/$name/$name/status" 2>/dev/null || echo NONE)
   if [ "$status" -eq 124 ]; then
     echo "FAIL $name: timeout after $time_limit s" >"$build_dir/$name.result"
   elif [ "$status" -ne 0 ] || [ "$verdict" != PASS ]; then
