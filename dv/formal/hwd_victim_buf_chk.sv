@@ -278,14 +278,16 @@ module hwd_victim_buf_chk
   // ===========================================================================
 
   // A bank allocates only its offered entry, never a line already held, and
-  // never while it pulses want. Its line follows the allocation once, and
-  // it snoops only live entries.
+  // never while it pulses want. Its line follows the allocation once. It
+  // snoops live entries, and also an entry freed in the cycle before, whose
+  // release it has not yet seen at its T2 update.
   always_comb begin
     if (rst_ni) begin
       assume ((want_i & alloc_valid_i) == '0);
       for (int unsigned b = 0; b < NumBanks; b++) begin
         assume (!alloc_valid_i[b] || free_valid[b]);
-        assume (!snoop_valid_i[b] || live_q[snoop_idx_i[b]]);
+        assume (!snoop_valid_i[b] || live_q[snoop_idx_i[b]] ||
+                (release_q && (release_idx_q == snoop_idx_i[b])));
         assume (!(line_valid_i[b] && line_victim_i[b]) ||
                 (live_q[line_idx_i[b]] && !line_q[line_idx_i[b]]));
         for (int unsigned i = 0; i < NumVictims; i++) begin
