@@ -983,7 +983,8 @@ abc pdr does not find one within the time limit. Twelve cycles are enough
 for a line of the second burst of an ID to reach the port ahead of the line
 of the first, and for two R bursts or two B responses of one ID to return.
 Payload registers without reset start at zero in this check, so that the
-address bits held at zero drop out of the model.
+address bits held at zero drop out of the model. Resend requests are not
+driven, because they read the write buffer only and change no order.
 
 The snoop engine and the tracker slice are read in the small configuration
 of the product RTL. Their checkers hold invariants that tie the checker's

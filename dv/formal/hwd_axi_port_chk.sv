@@ -216,6 +216,7 @@ module hwd_axi_port_chk
   // ===========================================================================
 
   // A request the bank takes is answered by its ack at T2, two cycles later.
+  // Resends are left idle, because they only read the write buffer.
   // After an ack without refusal a read is owed one line or two halves and
   // one done, and a write one done whose error bit is the tag of its line.
   logic     [NumBanks-1:0]              a_valid_q;
