@@ -129,8 +129,9 @@ The pipeline has exactly the interlocks below, all applied at A.
   taken in the cycle after the write leaves A. A write hit is the only op
   that merges. Every write completion writes a whole line (see the section
   on the host half array).
-* One bubble when the oldest fill half has waited 4 cycles for its macro or
-  for its host half array port.
+* A pair of bubbles, in two consecutive cycles, when a fill half has waited
+  4 cycles for its macro. A new pair starts no earlier than 12 cycles after
+  the previous one (see the section on the fill queue).
 
 There is no wait for same-set data writes. Every data op reads or writes its
 way's macros at T2, in grant order, so a younger op already sees an older
@@ -177,8 +178,9 @@ State       256 sets of 16 x (MESI, busy, 6-bit tracker    6 1R1W 128x64
             pointer) and 15 pLRU bits, 159 bits            regfiles
 Data        one macro per way and half, addressed by set   32 single-port
                                                            256x256 macros
-Host half   64 trackers x 512 bits                         8 1R1W 64x64
-                                                           regfiles
+Host half   64 trackers x 512 bits, one copy per H2D Data  16 1R1W 64x64
+            lane, and a 64 x 2 lane select                 regfiles, select in
+                                                           flops
 ==========  =============================================  ======================
 
 The tracker pointer of a busy way names the head of the line's chain. It is
@@ -230,20 +232,37 @@ line write (``DataWrite``) with no read of the macros and no merge bubble.
 This holds for every write completion. A completion with all 64 byte enables
 (RdOwnNoData, or a full line that replayed on E or M) ignores the array.
 
-The array has one 1R1W regfile per half of the line. Its ports are used as
-listed below.
+The array has one 1R1W regfile per half of the line and per H2D Data lane,
+four in all, so each lane has a write port for each half of its own. The two
+lanes can therefore write halves of the same position in the same cycle, and
+a bank takes two host halves per cycle whatever their positions. A select
+bit per tracker and half, held in flops, names the lane whose regfile holds
+the half. It is set when the half is written and cleared by a load. The
+ports are used as listed below.
 
-=====================  =========================================  ========
-Port                   User                                       Cycle
-=====================  =========================================  ========
-write, one per half    H2D Data lanes, through the fill queue     any
-write, both halves     load of a write that replayed on E or M    D2
-read                   write completion                           T1
-=====================  =========================================  ========
+=========================  ======================================  ========
+Port                       User                                    Cycle
+=========================  ======================================  ========
+write, lane 0, each half   H2D Data lane 0, through the fill       any
+                           queue, and loads
+write, lane 1, each half   H2D Data lane 1, through the fill       any
+                           queue
+read, all four regfiles    write completion                        T1
+=========================  ======================================  ========
 
-A load takes both write ports for one cycle and goes ahead of the lanes, so
-a host half that wants a port in that cycle waits one cycle in the fill
-queue.
+A load writes both halves into the lane 0 regfiles for one cycle and goes
+ahead of lane 0, so a host half of lane 0 that wants a port in that cycle
+waits one cycle in the fill queue. Lane 1 is never held by a load. A loaded
+tracker gets no halves from the host, so a load and a lane 1 write never
+name the same entry.
+
+The completion reads all four regfiles at its tracker index at T1 and
+registers the tracker's two select bits in the same cycle. At T2 each half
+of the line is taken from the regfile its select bit names, before the
+byte merge with the commit line. The select adds one 2:1 mux after the
+regfile output, whose clock to output is about 0.22 ns of the 2.6 ns cycle,
+and the select itself comes from a register. The second copy adds 8 macros
+of 234 um2 to each bank, under 2% of the bank's data and tag macros.
 
 The load needs no forward. The completion reads the entry at its T1, at least
 five cycles after the load, because the replay result, the resend request,
@@ -285,11 +304,11 @@ the bound does not cover.
 The host hold keeps loads away from host halves in the usual case. A write
 replay already offered when host halves arrive can still be granted and
 load, and a replay whose hold ran out loads while halves wait. Either way
-the load delays a host half at the head of its lane by one cycle, which
-bound F1 below allows for, and no host half waits long enough to cause a
-fill stall. While host halves keep the hold up, a write replay runs out its
-limit at most once after each grant, so loads then take at most one write
-cycle of the lanes in 18.
+the load delays a host half at the head of lane 0 by one cycle, which bound
+F1 below allows for, and no host half waits long enough to cause a fill
+stall. While host halves keep the hold up, a write replay runs out its limit
+at most once after each grant, so loads then take at most one write cycle of
+lane 0 in 18.
 
 Spacing and hold look at the offered op, not at its grant (``op_ready``),
 because the grant arrives late in the cycle, from the snoop presented to the
@@ -317,46 +336,64 @@ free. The targets are listed below.
 =============  ==========================  ===================================
 Half           Target                      Busy when
 =============  ==========================  ===================================
-read tracker   data macro of its way and   a pipeline op or a merge write-back
-               half                        uses the way
-write tracker  host half array regfile     a write replay loads the array
-               of its half
+read tracker   data macro of its way and   a pipeline op at T2 or a merge
+               half                        write-back uses the way
+write tracker  host half array regfile     lane 0 only, a write replay loads
+               of its lane and half        the array
 =============  ==========================  ===================================
 
-Each lane keeps the age of its head, the number of cycles it has waited. When
-both heads are free and name the same target (the same macro, or the same
-half of the host half array), the older head is written and the other
-waits. On equal ages lane 0 goes first. The loser is then older than the
-next head of the other lane, so it goes first in the following cycle. Two host
-halves of different positions are written in the same cycle.
+Host halves of the two lanes never share a target. When both heads are read
+halves, both are free and they name the same macro, the older head is written
+and the other waits. Each lane keeps the age of its head, the number of
+cycles it has waited, and on equal ages lane 0 goes first. The loser is then
+older than the next head of the other lane, so it goes first at the next
+free cycle of the macro.
 
 Bound F1, the host half wait, is measured from the first cycle in which a
 host half is the head of its lane to the cycle in which it is written into
-the host half array. It is at most 2 cycles: one for a half of the other lane
-with the same position and one for a load, since loads are at least four
-cycles apart. When both lanes carry a stream of host halves of the same
-position, the two lanes write one half per cycle between them, each lane one
-half every two cycles, and each head waits one cycle.
+the host half array. It is at most 1 cycle on lane 0, for a load, and 0 on
+lane 1. A lane that carries only host halves therefore writes one half per
+cycle, apart from one cycle per load on lane 0, and frees an entry of its
+H2D Data FIFO at the same rate whatever the bank and position of its
+halves. Because a lane is in order, a host half also waits for the halves
+ahead of it. In a lane that holds only host halves it is written at most 5
+cycles after its first cycle in the queue, because loads are at least four
+cycles apart and so at most two of them fall in the 6 cycles that the half
+and the 3 halves ahead of it can take.
 
-Because a lane is in order, a host half also waits for the halves ahead of
-it. In a lane that holds only host halves, each half ahead takes at most 3
-cycles at the head, so a host half is written at most 11 cycles after its
-first cycle in the queue (3 halves ahead and its own wait of 2). A read half
-ahead of it can hold the lane longer, for as long as its macro stays busy.
+A read half waits while a pipeline op uses its macro. After a head has
+waited 4 cycles the queue asks the pipeline for a pair of bubbles at A (see
+the section on interlocks and forwards), in two consecutive cycles, and the
+next pair starts no earlier than 12 cycles after the start of the last. A
+bank therefore takes at most 2 fill stalls in any 12 consecutive cycles, and
+in any L consecutive cycles at most 2 x floor(L / 12) + min(2, L mod 12).
+Only a read half can reach the age of 4, because of bound F1.
 
-A lane that writes one half every two cycles fills and drops its ready.
-Each H2D Data lane is a single FIFO for all four banks, so the halves of
-other banks queued behind it wait as well. Neither this wait nor the wait
-behind a read half is counted by bound F1 or by the snoop budgets.
+A pair taken at A in cycles c and c+1 leaves T2 without an op in cycles c+2
+and c+3. A partial merge granted at A in cycle c-1 still writes its way back
+in cycle c+2, because the first bubble of the pair is also that merge's own
+bubble. The second bubble makes c+3 a cycle in which every macro is free. In
+that cycle each head is written, except that of two heads on the same macro
+only the older is.
 
-The queue asks the pipeline for a bubble at A (see the section on
-interlocks and forwards) in every cycle after a head of the bank has waited
-4 cycles, until that head is written. The bubble frees the head's macro at
-T2 two cycles later, so a single waiting head takes up to three bubbles in a
-row, and two heads that name the same macro take more. Only a half waiting
-on a macro can reach that age, because bound F1 keeps a host half's wait at
-2. Assertions check bound F1 on each lane and that no
-host half is written in the cycle of a load.
+Bound F2, the read half wait, is measured from the first cycle in which a
+read half is the head of its lane to the cycle in which it is written into
+its macro. It is at most 23 cycles. While the half waits, a pair starts
+every 12 cycles, so a cycle with every macro free comes at most 11 cycles
+after the half's first cycle as head. There only an older head of the other
+lane on the same macro can take its place, and at the next such cycle, 12
+cycles later, no older head is left. The worst case is a pair taken at A 4
+and 3 cycles before the half becomes the head, whose free cycle falls one
+cycle too early and which holds the next pair back to cycles 8 and 9. A
+half that waits alone, with no pair in the 12 cycles before it, is written at
+most 7 cycles after it becomes the head.
+
+A read half at the head holds its lane, and each H2D Data lane is a single
+FIFO for all four banks, so the halves queued behind it, of any bank, wait
+as well. This wait is not counted by bound F1, by bound F2 or by the snoop
+budgets. Assertions check bounds F1 and F2 on each lane, that a bank never
+takes more than 2 fill stalls in 12 cycles, and that no host half of lane 0
+is written in the cycle of a load.
 
 
 Buffers
@@ -643,11 +680,11 @@ granted in the first cycle without a bubble. At each of its own offers the
 completion is granted unless a snoop or a bubble takes the cycle, and the
 arbiter gives it the slot after 3 snoop grants because the count is held
 across urgent grants. Its bubbles are at most two tag writes of ops granted
-before the displacement and one fill stall in five cycles, so it is granted
-by its fifth offer, at most 13 cycles after the displacement. While the
-queue holds more than 8 snoops, no completion without a parked snoop is
-granted, displaced or not. A concurrent assertion in the arbiter checks the
-bound.
+before the displacement and at most 3 fill stalls in those 13 cycles (one pair
+and one more), so it is granted by its fifth offer, at most 13 cycles after
+the displacement. While the queue holds more than 8 snoops, no completion
+without a parked snoop is granted, displaced or not. A concurrent assertion in
+the arbiter checks the bound.
 
 The turns cost the bank's completions with a parked snoop at most one cycle
 each, because an offer of the displaced completion that is not granted goes
@@ -811,7 +848,8 @@ completion answering a parked snoop            1 (state row, whole line write
                                                or read, no tag write)
 ordinary completion, commit line holder        1, one grant in four, none
                                                while more than 8 snoops wait
-fill stall                                     at most 1 in every 5 cycles
+fill stall                                     at most 2 in any 12 cycles,
+                                               as one pair
 port request, flush op, replay                 none granted while snoops
                                                wait, but one granted just
                                                before can leave a tag write
@@ -819,23 +857,24 @@ port request, flush op, replay                 none granted while snoops
 =============================================  ===============================
 
 No completion merges, so every completion costs one cycle. While the queue
-holds 8 snoops or fewer, completions take one grant in four, and a fill stall
-adds at most one bubble in five cycles. Three snoops then take at most
-3 + 1 + 1 = 5 cycles, a rate of 0.6 per cycle, and the queue of 8 drains in
-14 cycles. The snoop is answered within 12 + 14 = 26 cycles. Loads of writes
-that replayed on E or M delay a host half by at most one cycle and cause no
-fill stall (see the section on the host half array).
+holds 8 snoops or fewer, completions take one grant in four, and fill stalls
+take at most 2 cycles in 12. The queue of 8 needs 10 grants, 8 snoops and 2
+completions, which 14 cycles give even with 4 fill stalls among them, so it
+drains in 14 cycles and the snoop is answered within 12 + 14 = 26 cycles.
+Loads of writes that replayed on E or M delay a host half of lane 0 by at most
+one cycle and cause no fill stall (see the section on the fill queue).
 
-While the queue holds more than 8 snoops, only urgent completions take
-grants besides snoops, and each of them answers a parked snoop that took no
-grant of its own. With all 32 slots occupied, at most 31 other slots lie
-ahead of any snoop. At least 7 of them are already past T2 or still in the
-ingress stages (0.8 x 9 cycles), so at most 24 grants lie ahead. With only
-fill stalls left the bank serves at least 0.8 grants per cycle, so a snoop
-waits at most 24 / 0.8 = 30 cycles in the queue, is answered after about
-30 + 9 = 39 cycles, and one tag write or merge bubble granted just before the
-queue formed brings it to 40. The bound holds with no margin. The rare snoop
-that parks at T2 because its tracker's op was in flight adds one grant.
+While the queue holds more than 8 snoops, only urgent completions take grants
+besides snoops, and each of them answers a parked snoop that took no grant of
+its own. With all 32 slots occupied, at most 31 other slots lie ahead of any
+snoop. At least 7 of them are already past T2 or still in the ingress stages
+(0.8 x 9 cycles), so at most 24 grants lie ahead. With only fill stalls left
+the bank serves at least 24 grants in any 30 cycles, which hold at most 6 fill
+stalls, so a snoop waits at most 30 cycles in the queue, is answered after
+about 30 + 9 = 39 cycles, and one tag write or merge bubble granted just
+before the queue formed brings it to 40. The bound holds with no margin. The
+rare snoop that parks at T2 because its tracker's op was in flight adds one
+grant.
 
 A parked snoop's budget starts at the last GO or half its tracker waits on,
 or at the snoop's acceptance if that is later. The path of a write tracker
@@ -857,23 +896,25 @@ Cycle  Event
 The completion is picked only once the fill queue's done pulses show every
 half written, so L is the later of the resend path and the fill write, which
 is the resend path while the fill queue keeps up. An ownership read needs the
-fill write and its port's landing instead of the resend and takes no longer,
-so the figure for a single parked snoop (L) is 10 cycles. A busy port and a plain request of the slice offered ahead delay
-the resend handshake by at most 7 cycles more (see the section on write
-resend), so a single waiting snoop is answered within about 17 cycles of its
-budget start, plus at most 4 for fill stalls and tag write bubbles.
+fill write and its port's landing instead of the resend and takes no longer
+while its macros are free, so the figure for a single parked snoop (L) is 10
+cycles. A last half of an ownership read that waits for its macro adds its
+wait, up to bound F2. A busy port and a plain request of the slice offered
+ahead delay the resend handshake by at most 7 cycles more (see the section on
+write resend), so a single waiting snoop is answered within about 17 cycles of
+its budget start, plus at most 4 for fill stalls and tag write bubbles.
 
 Completions with a parked snoop are served oldest first and take every grant
 of the bank except fill stalls, and the commit lines do not limit them. The
-youngest of n parked trackers of one bank whose budgets start within w
-cycles is therefore answered about L + (n - 1) + B + X - w cycles after its
-budget starts. B is the number of fill stalls while it waits (one in five
-cycles). X covers two costs at the start of a run of parked completions: a
-plain resend request that the slice offers ahead of the first parked tracker
-is raised and taken in the next cycle (1), and a displaced completion takes
-one grant (1, because no snoop waits in the queue when every slot is parked).
-A snoop accepted after its tracker's age started is served ahead of some
-younger budgets, and it is counted among the n.
+youngest of n parked trackers of one bank whose budgets start within w cycles
+is therefore answered about L + (n - 1) + B + X - w cycles after its budget
+starts. B is the number of fill stalls while it waits. X covers two costs at
+the start of a run of parked completions: a plain resend request that the
+slice offers ahead of the first parked tracker is raised and taken in the next
+cycle (1), and a displaced completion takes one grant (1, because no snoop
+waits in the queue when every slot is parked). A snoop accepted after its
+tracker's age started is served ahead of some younger budgets, and it is
+counted among the n.
 
 Budgets in one bank start at most three per cycle (a GO and a last half on
 each lane). The figures for 32 snoops parked in one bank are listed below.
@@ -881,15 +922,16 @@ each lane). The figures for 32 snoops parked in one bank are listed below.
 =========================================  ==  =  =  ======
 Budgets start                              w   B  X  Cycles
 =========================================  ==  =  =  ======
-one per cycle, last halves back to back    31  6  2  18
-two per cycle, a GO and a last half on     15  7  2  35
-the other lane
-three per cycle                            10  9  2  42
+one per cycle, last halves back to back    31  4  2  16
+two per cycle, a GO and a last half on     15  6  2  34
+the other lane, or last halves on both
+lanes
+three per cycle                            10  8  2  41
 =========================================  ==  =  =  ======
 
-B is the number of fill stalls in a wait of that length at one in every five
-cycles. The bound is missed by 2 cycles when three budgets start in every
-cycle for 10 cycles and every fifth cycle of the wait is a fill stall.
+B is the largest number of fill stalls in a wait of that length, at most 2
+in any 12 cycles. The bound is missed by 1 cycle when three budgets start in
+every cycle for 10 cycles and the wait holds four pairs of fill stalls.
 
 A chained write that replayed on a line in E or M waits on no GO or half, so
 the budget of a snoop parked on it starts at the snoop's acceptance. The snoop
