@@ -41,6 +41,8 @@ module hwd_data_array
   localparam int unsigned FillDepth = 4;
   localparam int unsigned FillWait  = 4;
 
+  typedef logic [LaneW-1:0] lane_t;
+
   typedef struct packed {
     data_op_e  op;
     set_t      set;
@@ -120,6 +122,7 @@ module hwd_data_array
   fill_half_t [NumDataLanes-1:0] fill_half;
   logic       [NumWays-1:0]      way_busy;
   logic                          host_load_q;
+  logic       [NumDataLanes-1:0] host_busy;
   trk_idx_t                      host_load_idx_q;
   data_out_t                     out_q;
 
@@ -133,7 +136,7 @@ module hwd_data_array
     .fill_ready_o  (fill_ready_o),
     .fill_i        (fill_i),
     .busy_i        (way_busy),
-    .host_busy_i   (host_load_q),
+    .host_busy_i   (host_busy),
     .write_valid_o (fill_write),
     .write_o       (fill_half),
     .done_valid_o  (fill_done_valid_o),
@@ -145,53 +148,75 @@ module hwd_data_array
   // Host half array
   // ===========================================================================
 
-  // One regfile per half, so the two lanes can write different halves of
-  // different trackers in the same cycle. A line loaded by a replay on E or
-  // M takes both halves from the D2 register, and the fill queue holds the
-  // lanes' host halves back in that cycle.
-  half_t [NumHalves-1:0] host_rdata;
-  line_t                 host_line;
+  // One regfile per lane and half, so both lanes can write halves of the
+  // same position in one cycle. A select bit per tracker and half names the
+  // lane that holds it. A line loaded by a replay on E or M goes into the
+  // lane 0 regfiles from the D2 register, and lane 0 is held in that cycle.
+  half_t [NumDataLanes-1:0][NumHalves-1:0] host_rdata;
+  line_t                                   host_line;
+  lane_t [TrkPerBank-1:0][NumHalves-1:0]   host_lane_q;
+  lane_t [NumHalves-1:0]                   host_rd_lane_q;
 
-  for (genvar h = 0; h < NumHalves; h++) begin : g_host
-    logic     we;
-    trk_idx_t waddr;
-    half_t    wdata;
+  assign host_busy = NumDataLanes'(host_load_q);
 
-    always_comb begin
-      we    = 1'b0;
-      waddr = fill_half[0].trk;
-      wdata = fill_half[0].data;
-      if (host_load_q) begin
-        we    = 1'b1;
-        waddr = host_load_idx_q;
-        wdata = out_q.data[h*HalfW+:HalfW];
-      end else begin
-        for (int l = NumDataLanes - 1; l >= 0; l--) begin
-          if (fill_write[l] && fill_half[l].write && (fill_half[l].half == 1'(h))) begin
-            we    = 1'b1;
-            waddr = fill_half[l].trk;
-            wdata = fill_half[l].data;
-          end
+  for (genvar l = 0; l < NumDataLanes; l++) begin : g_host_lane
+    for (genvar h = 0; h < NumHalves; h++) begin : g_host_half
+      logic     we;
+      trk_idx_t waddr;
+      half_t    wdata;
+
+      always_comb begin
+        we    = fill_write[l] && fill_half[l].write && (fill_half[l].half == 1'(h));
+        waddr = fill_half[l].trk;
+        wdata = fill_half[l].data;
+        if ((l == 0) && host_load_q) begin
+          we    = 1'b1;
+          waddr = host_load_idx_q;
+          wdata = out_q.data[h*HalfW+:HalfW];
         end
       end
-    end
 
-    hwd_rf_1r1w #(
-      .Depth (TrkPerBank),
-      .Width (HalfW)
-    ) u_rf (
-      .clk_i   (clk_i),
-      .we_i    (we),
-      .waddr_i (waddr),
-      .wdata_i (wdata),
-      .wmask_i ('1),
-      .re_i    (host_rd_valid_i),
-      .raddr_i (host_rd_idx_i),
-      .rdata_o (host_rdata[h])
-    );
+      hwd_rf_1r1w #(
+        .Depth (TrkPerBank),
+        .Width (HalfW)
+      ) u_rf (
+        .clk_i   (clk_i),
+        .we_i    (we),
+        .waddr_i (waddr),
+        .wdata_i (wdata),
+        .wmask_i ('1),
+        .re_i    (host_rd_valid_i),
+        .raddr_i (host_rd_idx_i),
+        .rdata_o (host_rdata[l][h])
+      );
+    end
   end
 
-  assign host_line = host_rdata;
+  // lane select
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_lane_q    <= '0;
+      host_rd_lane_q <= '0;
+    end else begin
+      for (int l = 0; l < NumDataLanes; l++) begin
+        if (fill_write[l] && fill_half[l].write) begin
+          host_lane_q[fill_half[l].trk][fill_half[l].half] <= lane_t'(l);
+        end
+      end
+      if (host_load_q) begin
+        host_lane_q[host_load_idx_q] <= '0;
+      end
+      if (host_rd_valid_i) begin
+        host_rd_lane_q <= host_lane_q[host_rd_idx_i];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < NumHalves; h++) begin
+      host_line[h*HalfW+:HalfW] = host_rdata[host_rd_lane_q[h]][h];
+    end
+  end
 
   // ===========================================================================
   // T2 op decode
@@ -411,12 +436,14 @@ module hwd_data_array
               d1_out && (d1_op_q.op != DataRead) |-> d1_op_q.dst == DstSnoop, clk_i, rst_ni)
   `HWD_ASSERT(a_host_lanes_apart,
               !(fill_write[0] && fill_write[1] && fill_half[0].write && fill_half[1].write
-                && (fill_half[0].half == fill_half[1].half)), clk_i, rst_ni)
+                && (fill_half[0].half == fill_half[1].half)
+                && (fill_half[0].trk == fill_half[1].trk)), clk_i, rst_ni)
   `HWD_ASSERT(a_host_load_is_read, d1_host |-> d1_op_q.op == DataRead, clk_i, rst_ni)
-  for (genvar l = 0; l < NumDataLanes; l++) begin : g_lane_assert
-    `HWD_ASSERT(a_host_load_alone, host_load_q |-> !(fill_write[l] && fill_half[l].write),
-                clk_i, rst_ni)
-  end
+  `HWD_ASSERT(a_host_load_alone, host_load_q |-> !(fill_write[0] && fill_half[0].write), clk_i,
+              rst_ni)
+  `HWD_ASSERT(a_host_load_other_entry,
+              host_load_q && fill_write[NumDataLanes-1] && fill_half[NumDataLanes-1].write
+              |-> fill_half[NumDataLanes-1].trk != host_load_idx_q, clk_i, rst_ni)
 
   // Host half entries written since their last read. An entry read while a
   // half of its tracker still waits in the fill queue is caught here.

@@ -18,7 +18,7 @@ module hwd_fill_queue
 
   // macro and host half array writes
   input  logic       [NumWays-1:0]            busy_i,
-  input  logic                                host_busy_i,
+  input  logic       [NumDataLanes-1:0]       host_busy_i,
   output logic       [NumDataLanes-1:0]       write_valid_o,
   output fill_half_t [NumDataLanes-1:0]       write_o,
 
@@ -35,9 +35,8 @@ module hwd_fill_queue
   localparam logic [AgeW-1:0] AgeMax  = '1;
   localparam logic [AgeW-1:0] AgeStall = AgeW'(StallWait);
 
-  // cycles a host half may wait at the head, one for the other lane and
-  // one for a line load
-  localparam logic [AgeW-1:0] HostWaitMax = AgeW'(2);
+  // cycles a host half may wait at the head, for a line load
+  localparam logic [AgeW-1:0] HostWaitMax = AgeW'(1);
 
   logic       [NumDataLanes-1:0]             head_valid;
   fill_half_t [NumDataLanes-1:0]             head;
@@ -81,10 +80,9 @@ module hwd_fill_queue
   // Write selection
   // ===========================================================================
 
-  // A host half goes to the host half array, so it waits only for the other
-  // lane and for a line load from the pipeline. Two heads on the same macro
-  // or the same host half: the one that has waited longer goes first, the
-  // lower lane on a tie.
+  // Each lane has host half regfiles of its own, so host halves wait only
+  // for a line load. Two read heads on the same macro: the one that has
+  // waited longer goes first, the lower lane on a tie.
   typedef struct packed {
     logic write;
     way_t way;
@@ -94,13 +92,13 @@ module hwd_fill_queue
   target_t [NumDataLanes-1:0] target;
 
   function automatic logic same_target(target_t a, target_t b);
-    return (a.write == b.write) && (a.half == b.half) && (a.write || (a.way == b.way));
+    return !a.write && !b.write && (a.half == b.half) && (a.way == b.way);
   endfunction
 
   always_comb begin
     for (int l = 0; l < NumDataLanes; l++) begin
       target[l]    = '{write: head[l].write, way: head[l].way, half: head[l].half};
-      head_free[l] = head_valid[l] && (head[l].write ? !host_busy_i : !busy_i[head[l].way]);
+      head_free[l] = head_valid[l] && (head[l].write ? !host_busy_i[l] : !busy_i[head[l].way]);
     end
 
     for (int l = 0; l < NumDataLanes; l++) begin
@@ -182,11 +180,15 @@ module hwd_fill_queue
   `HWD_ASSERT(a_write_free, (write & ~head_valid) == '0, clk_i, rst_ni)
   `HWD_ASSERT(a_lane_target_unique, !(write[0] && write[1] && same_target(target[0], target[1])),
               clk_i, rst_ni)
-  `HWD_ASSERT(a_host_never_busy, head_valid[0] && head[0].write && !write[0] |->
-              host_busy_i || (write[1] && same_target(target[0], target[1])), clk_i, rst_ni)
-  `HWD_ASSERT(a_host_load_holds_lanes,
-              host_busy_i |-> !(|(write & {head[1].write, head[0].write})), clk_i, rst_ni)
-  `HWD_COVER(c_host_half_held, host_busy_i && head_valid[0] && head[0].write, clk_i, rst_ni)
+  for (genvar l = 0; l < NumDataLanes; l++) begin : g_host_assert
+    `HWD_ASSERT(a_host_only_load, head_valid[l] && head[l].write && !write[l] |->
+                host_busy_i[l], clk_i, rst_ni)
+    `HWD_ASSERT(a_host_load_holds_lane, host_busy_i[l] |-> !(write[l] && head[l].write), clk_i,
+                rst_ni)
+  end
+  `HWD_COVER(c_host_half_held, host_busy_i[0] && head_valid[0] && head[0].write, clk_i, rst_ni)
+  `HWD_COVER(c_host_same_half, write[0] && write[1] && head[0].write && head[1].write &&
+             (head[0].half == head[1].half), clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
 
 endmodule
