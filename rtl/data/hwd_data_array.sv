@@ -40,6 +40,7 @@ module hwd_data_array
   localparam int unsigned NumHalves = LineW / HalfW;
   localparam int unsigned FillDepth = 4;
   localparam int unsigned FillWait  = 4;
+  localparam int unsigned FillGap   = 12;
 
   typedef logic [LaneW-1:0] lane_t;
 
@@ -128,7 +129,8 @@ module hwd_data_array
 
   hwd_fill_queue #(
     .Depth     (FillDepth),
-    .StallWait (FillWait)
+    .StallWait (FillWait),
+    .PairGap   (FillGap)
   ) u_fill (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

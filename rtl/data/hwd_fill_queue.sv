@@ -6,7 +6,8 @@ module hwd_fill_queue
   import hwd_pkg::*;
 #(
   parameter int unsigned Depth     = 4,
-  parameter int unsigned StallWait = 4
+  parameter int unsigned StallWait = 4,
+  parameter int unsigned PairGap   = 12
 ) (
   input  logic                                clk_i,
   input  logic                                rst_ni,
@@ -30,13 +31,17 @@ module hwd_fill_queue
 
   `include "hwd_assert.svh"
 
-  localparam int unsigned AgeW     = 3;
-  localparam int unsigned CountW   = $clog2(Depth + 1);
-  localparam logic [AgeW-1:0] AgeMax  = '1;
+  localparam int unsigned AgeW   = 5;
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned GapW   = $clog2(PairGap);
+
+  localparam logic [AgeW-1:0] AgeMax   = '1;
   localparam logic [AgeW-1:0] AgeStall = AgeW'(StallWait);
 
-  // cycles a host half may wait at the head, for a line load
+  // head wait limits, host halves for a line load and read halves for two
+  // stall pairs
   localparam logic [AgeW-1:0] HostWaitMax = AgeW'(1);
+  localparam logic [AgeW-1:0] ReadWaitMax = AgeW'(2 * PairGap - 1);
 
   logic       [NumDataLanes-1:0]             head_valid;
   fill_half_t [NumDataLanes-1:0]             head;
@@ -47,6 +52,10 @@ module hwd_fill_queue
   logic       [NumDataLanes-1:0]             done_valid_q;
   fill_done_t [NumDataLanes-1:0]             done_q;
   logic                                      stall_q;
+  logic                                      pair_q;
+  logic       [GapW-1:0]                     gap_q;
+  logic                                      stall_want;
+  logic                                      stall_start;
 
   // ===========================================================================
   // Lane queues
@@ -74,6 +83,8 @@ module hwd_fill_queue
     `HWD_ASSERT(a_fill_count, count <= CountW'(Depth), clk_i, rst_ni)
     `HWD_ASSERT(a_host_head_wait, head_valid[l] && head[l].write && !write[l] |->
                 age_q[l] < HostWaitMax, clk_i, rst_ni)
+    `HWD_ASSERT(a_read_head_wait, head_valid[l] && !head[l].write && !write[l] |->
+                age_q[l] < ReadWaitMax, clk_i, rst_ni)
   end
 
   // ===========================================================================
@@ -131,17 +142,34 @@ module hwd_fill_queue
     end
   end
 
+  // Bubbles come in pairs. A merge granted just before the first bubble
+  // writes its way back in the cycle that bubble frees, so only the second
+  // one is sure to free every macro.
+  always_comb begin
+    stall_want = 1'b0;
+    for (int l = 0; l < NumDataLanes; l++) begin
+      if (age_d[l] >= AgeStall) begin
+        stall_want = 1'b1;
+      end
+    end
+  end
+
+  assign stall_start = stall_want && (gap_q == '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q   <= '0;
       stall_q <= 1'b0;
+      pair_q  <= 1'b0;
+      gap_q   <= '0;
     end else begin
       age_q   <= age_d;
-      stall_q <= 1'b0;
-      for (int l = 0; l < NumDataLanes; l++) begin
-        if (age_d[l] >= AgeStall) begin
-          stall_q <= 1'b1;
-        end
+      stall_q <= stall_start || pair_q;
+      pair_q  <= stall_start;
+      if (stall_start) begin
+        gap_q <= GapW'(PairGap - 1);
+      end else if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
       end
     end
   end
@@ -177,6 +205,7 @@ module hwd_fill_queue
   // ===========================================================================
 
   `HWD_ASSERT(a_stall_wait_range, StallWait > 0 && StallWait <= 32'(AgeMax), clk_i, rst_ni)
+  `HWD_ASSERT(a_read_wait_range, 2 * PairGap - 1 <= 32'(AgeMax) && PairGap >= 3, clk_i, rst_ni)
   `HWD_ASSERT(a_write_free, (write & ~head_valid) == '0, clk_i, rst_ni)
   `HWD_ASSERT(a_lane_target_unique, !(write[0] && write[1] && same_target(target[0], target[1])),
               clk_i, rst_ni)
@@ -189,6 +218,21 @@ module hwd_fill_queue
   `HWD_COVER(c_host_half_held, host_busy_i[0] && head_valid[0] && head[0].write, clk_i, rst_ni)
   `HWD_COVER(c_host_same_half, write[0] && write[1] && head[0].write && head[1].write &&
              (head[0].half == head[1].half), clk_i, rst_ni)
+
+  // stall history
+  logic [PairGap-2:0] stall_hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_hist_q <= '0;
+    end else begin
+      stall_hist_q <= {stall_hist_q[PairGap-3:0], stall_q};
+    end
+  end
+
+  `HWD_ASSERT(a_stall_rate, $countones({stall_hist_q, stall_q}) <= 2, clk_i, rst_ni)
+  `HWD_ASSERT(a_stall_pair, stall_q && !stall_hist_q[0] |=> stall_q, clk_i, rst_ni)
+  `HWD_COVER(c_stall_pair, stall_q && stall_hist_q[0], clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
 
 endmodule
