@@ -404,11 +404,11 @@
   localparam int LaneSet0  = 60;
   localparam int LaneLines = NumSnpSlots;
 
-  // A lane's head is written at most 2 cycles after it becomes the head
+  // A lane's head is written at most 1 cycle after it becomes the head
   // (microarchitecture, fill queue, bound F1), so while a lane holds a
   // backlog the block frees one of its entries, and returns its credit, at
-  // least once in 3 cycles.
-  localparam int LaneGapLimit = 3;
+  // least once in 2 cycles.
+  localparam int LaneGapLimit = 2;
   localparam int LaneBacklog  = 8;
 
   bit     lane_watch;
