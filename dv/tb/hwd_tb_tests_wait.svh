@@ -633,5 +633,211 @@
   `HWD_TEST("wait_replay_stream", test_wait_replay_stream())
 
   localparam string WaitTestNames = {
-    " wait_park_pairs wait_park_groups wait_lane_position wait_replay_stream "
+    " wait_park_pairs wait_park_groups wait_lane_position wait_replay_stream wait_fill_macro "
   };
+
+  // ===========================================================================
+  // Both lanes at one data macro under hits
+  // ===========================================================================
+
+  // Read misses of fresh sets take way 0, where the hit feed of the fill
+  // stall test also reads and writes, so their halves of one position all
+  // wait for one macro. Write trackers of the same bank get GO while the
+  // halves wait, and their snoops park on them.
+  localparam int FillBank    = StallBank;
+  localparam int FillPort    = StallMissPort;
+  localparam int FillReads   = 16;
+  localparam int FillWrites  = 8;
+  localparam int FillRounds  = 3;
+  localparam int FillReadSet = 64;
+  localparam int FillWrSet   = 160;
+  localparam int FillGoAfter = 12;
+
+  localparam int FillLag[FillRounds] = '{1, 3, 2};
+
+  // A bank takes at most one pair of fill stalls in any 12 cycles, and a
+  // read half is written at most 23 cycles after it becomes the head of its
+  // lane (microarchitecture, fill queue, bound F2).
+  localparam int FillStallWindow = 12;
+  localparam int FillStallLimit  = 2;
+  localparam int FillWaitLimit   = 23;
+
+  bit     fill_watch;
+  bit     fill_stall_seen[$];
+  int     fill_stall_cycles;
+  int     fill_stall_worst;
+  int     fill_stall_run;
+  int     fill_stall_run_worst;
+  int     fill_wait_worst;
+  int     fill_same_macro;
+  int     fill_round_wait;
+  int     fill_round_stalls;
+
+  always @(posedge clk) begin
+    if (fill_watch) begin
+      automatic bit stall = u_dut.fill_stall[FillBank];
+      automatic int in_window = 0;
+
+      fill_stall_seen.push_back(stall);
+      if (fill_stall_seen.size() > FillStallWindow) void'(fill_stall_seen.pop_front());
+      foreach (fill_stall_seen[i]) if (fill_stall_seen[i]) in_window++;
+      if (in_window > fill_stall_worst) fill_stall_worst = in_window;
+      if (stall) begin
+        fill_stall_cycles++;
+        fill_stall_run++;
+        if (fill_stall_run > fill_stall_run_worst) fill_stall_run_worst = fill_stall_run;
+      end else begin
+        fill_stall_run = 0;
+      end
+
+      for (int l = 0; l < NumDataLanes; l++) begin
+        if (u_dut.g_bank[FillBank].u_data.u_fill.write[l] &&
+            !u_dut.g_bank[FillBank].u_data.u_fill.head[l].write &&
+            int'(u_dut.g_bank[FillBank].u_data.u_fill.age_q[l]) > fill_wait_worst)
+          fill_wait_worst = int'(u_dut.g_bank[FillBank].u_data.u_fill.age_q[l]);
+      end
+      if (&u_dut.g_bank[FillBank].u_data.u_fill.head_valid &&
+          !u_dut.g_bank[FillBank].u_data.u_fill.head[0].write &&
+          !u_dut.g_bank[FillBank].u_data.u_fill.head[1].write &&
+          u_dut.g_bank[FillBank].u_data.u_fill.head[0].way ==
+          u_dut.g_bank[FillBank].u_data.u_fill.head[1].way &&
+          u_dut.g_bank[FillBank].u_data.u_fill.head[0].half ==
+          u_dut.g_bank[FillBank].u_data.u_fill.head[1].half)
+        fill_same_macro++;
+    end
+  end
+
+  task automatic fill_stream(int cqid[FillReads]);
+    for (int h = 0; h < 2; h++)
+      for (int k = 0; k < FillReads; k += 2) begin
+        u_host.script_half(cqid[k], h);
+        u_host.script_half(cqid[k+1], h);
+        clocks(1);
+      end
+  endtask
+
+  task automatic fill_round(int round);
+    longint      rd_line[FillReads];
+    int          rd_cqid[FillReads];
+    longint      wr_line[FillWrites];
+    int          wr_cqid[FillWrites];
+    h2d_req_op_e op[FillWrites];
+    int          done  = ways_reads_done();
+    int          n     = 0;
+    longint      worst = 0;
+    string       what  = $sformatf("round %0d, snoop lag %0d", round, FillLag[round]);
+
+    // parked writes, halves in, GO held
+    for (int i = 0; i < FillWrites; i++) begin
+      wr_line[i] = set_line(FillBank, FillWrSet + FillWrites * round + i, 0);
+      op[i]      = h2d_req_op_e'((i + round + seed) % 3);
+      u_host.hold(wr_line[i], 1'b1);
+      write(FillPort, mk(i, wr_line[i] * LineBytes + 8 * (1 + i % 6), 0, 3), 1'b0);
+    end
+    for (int i = 0; i < FillWrites; i++) begin
+      wait_head(wr_line[i], wr_cqid[i]);
+      check(u_host.jobs[wr_cqid[i]].op == D2hRdOwn,
+            $sformatf("%s: partial write to line 0x%0h did not send RdOwn", what, wr_line[i]));
+      u_host.script_grant(wr_cqid[i], (i % 2) ? MesiM : MesiE);
+      u_host.script_half(wr_cqid[i], 0);
+      u_host.script_half(wr_cqid[i], 1);
+    end
+
+    // read misses to way 0, GO sent, halves held
+    for (int k = 0; k < FillReads; k++) begin
+      rd_line[k] = set_line(FillBank, FillReadSet + FillReads * round + k, 0);
+      u_host.hold(rd_line[k], 1'b1);
+      read(FillPort, mk(k, rd_line[k] * LineBytes));
+    end
+    for (int k = 0; k < FillReads; k++) begin
+      wait_head(rd_line[k], rd_cqid[k]);
+      check(u_host.jobs[rd_cqid[k]].op == D2hRdShared,
+            $sformatf("%s: read of line 0x%0h did not send RdShared", what, rd_line[k]));
+      u_host.script_grant(rd_cqid[k], MesiS);
+      u_host.script_go(rd_cqid[k]);
+    end
+    clocks(40);
+
+    fill_stall_seen.delete();
+    fill_stall_worst     = 0;
+    fill_stall_cycles    = 0;
+    fill_stall_run       = 0;
+    fill_stall_run_worst = 0;
+    fill_wait_worst      = 0;
+    fill_same_macro      = 0;
+    fill_watch           = 1'b1;
+    fork
+      fill_stream(rd_cqid);
+    join_none
+
+    // GO of each write, its snoop a few cycles behind
+    clocks(FillGoAfter);
+    for (int t = 0; t < FillWrites + FillLag[round]; t++) begin
+      if (t < FillWrites) u_host.script_go(wr_cqid[t]);
+      if (t >= FillLag[round]) u_host.script_snoop(wr_line[t-FillLag[round]],
+                                                   op[t-FillLag[round]]);
+      clocks(1);
+    end
+    for (int i = 0; i < FillWrites; i++) race_wait_snoop(wr_line[i], what);
+    while (ways_reads_done() < done + FillReads) begin
+      clocks(1);
+      if (++n > 5000) finish_test($sformatf("%s: read misses did not complete", what));
+    end
+    fill_watch = 1'b0;
+
+    for (int i = 0; i < FillWrites; i++) begin
+      longint latency = wait_check_snoop(wr_line[i], op[i], MesiM, 1'b0, what);
+      if (latency > worst) worst = latency;
+    end
+    $display("fill_macro: %s, both heads on one macro in %0d cycles, %s", what, fill_same_macro,
+             $sformatf("%0d stall cycles, at most %0d in %0d cycles and %0d in a row",
+                       fill_stall_cycles, fill_stall_worst, FillStallWindow,
+                       fill_stall_run_worst));
+    $display("fill_macro: %s, worst read half %0d cycles at the head, worst snoop %0d cycles",
+             what, fill_wait_worst, worst);
+    check(fill_same_macro > 0, $sformatf("%s: the lanes never held two halves for one macro",
+                                         what));
+    check(fill_stall_cycles > 0, $sformatf("%s: no fill stall was taken", what));
+    check(fill_stall_worst <= FillStallLimit,
+          $sformatf("%s: %0d fill stalls in %0d cycles, limit %0d", what, fill_stall_worst,
+                    FillStallWindow, FillStallLimit));
+    check(fill_wait_worst <= FillWaitLimit,
+          $sformatf("%s: a read half waited %0d cycles at the head, limit %0d", what,
+                    fill_wait_worst, FillWaitLimit));
+    if (fill_wait_worst > fill_round_wait) fill_round_wait = fill_wait_worst;
+    if (fill_stall_worst > fill_round_stalls) fill_round_stalls = fill_stall_worst;
+
+    for (int i = 0; i < FillWrites; i++) u_host.hold(wr_line[i], 1'b0);
+    for (int k = 0; k < FillReads; k++) u_host.hold(rd_line[k], 1'b0);
+  endtask
+
+  task automatic test_wait_fill_macro();
+    wait_init();
+    all_ports_quiet();
+    for (int p = 0; p < StallHitPorts; p++)
+      for (int i = 0; i < StallHitSets; i++) write(p, mk(i, stall_hit_line(p, i) * LineBytes), 1'b0);
+    wait_idle();
+
+    wait_worst        = 0;
+    fill_round_wait   = 0;
+    fill_round_stalls = 0;
+    for (int r = 0; r < FillRounds; r++) begin
+      stall_hits_on = 1'b1;
+      fork
+        stall_feed();
+      join_none
+      clocks(StallWarmup);
+      fill_round(r);
+      stall_hits_on = 1'b0;
+      wait_idle();
+      check(race_errors() == 0, $sformatf("round %0d: a request completed with SLVERR", r));
+    end
+    $display("fill_macro: worst %0d cycles after the snoop or GO awaited (%s), limit %0d",
+             wait_worst, wait_worst_what, WaitRspLimit);
+    $display("fill_macro: worst %0d fill stalls in %0d cycles (limit %0d), %s", fill_round_stalls,
+             FillStallWindow, FillStallLimit,
+             $sformatf("worst read half %0d cycles at the head (limit %0d)", fill_round_wait,
+                       FillWaitLimit));
+  endtask
+
+  `HWD_TEST("wait_fill_macro", test_wait_fill_macro())
