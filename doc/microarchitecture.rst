@@ -237,8 +237,9 @@ four in all, so each lane has a write port for each half of its own. The two
 lanes can therefore write halves of the same position in the same cycle, and
 a bank takes two host halves per cycle whatever their positions. A select
 bit per tracker and half, held in flops, names the lane whose regfile holds
-the half. It is set when the half is written and cleared by a load. The
-ports are used as listed below.
+the half. Every host half write loads the bit with the number of its lane,
+and a load clears both bits of its tracker. The ports are used as listed
+below.
 
 =========================  ======================================  ========
 Port                       User                                    Cycle
@@ -390,8 +391,11 @@ most 7 cycles after it becomes the head.
 
 A read half at the head holds its lane, and each H2D Data lane is a single
 FIFO for all four banks, so the halves queued behind it, of any bank, wait
-as well. This wait is not counted by bound F1, by bound F2 or by the snoop
-budgets. Assertions check bounds F1 and F2 on each lane, that a bank never
+as well. While pipeline ops keep a macro busy in every cycle, the read
+halves queued on it are written only in the free cycles of the pairs, two
+per pair, or one when a merge write-back takes the first free cycle, so the
+lane passes as few as one half in 12 cycles. This wait is not counted by
+bound F1, by bound F2 or by the snoop budgets. Assertions check bounds F1 and F2 on each lane, that a bank never
 takes more than 2 fill stalls in 12 cycles, and that no host half of lane 0
 is written in the cycle of a load.
 
@@ -908,7 +912,7 @@ Completions with a parked snoop are served oldest first and take every grant
 of the bank except fill stalls, and the commit lines do not limit them. The
 youngest of n parked trackers of one bank whose budgets start within w cycles
 is therefore answered about L + (n - 1) + B + X - w cycles after its budget
-starts. B is the number of fill stalls while it waits. X covers two costs at
+starts. B is the number of fill stalls in the run. X covers two costs at
 the start of a run of parked completions: a plain resend request that the
 slice offers ahead of the first parked tracker is raised and taken in the next
 cycle (1), and a displaced completion takes one grant (1, because no snoop
@@ -922,16 +926,17 @@ each lane). The figures for 32 snoops parked in one bank are listed below.
 =========================================  ==  =  =  ======
 Budgets start                              w   B  X  Cycles
 =========================================  ==  =  =  ======
-one per cycle, last halves back to back    31  4  2  16
-two per cycle, a GO and a last half on     15  6  2  34
+one per cycle, last halves back to back    31  8  2  20
+two per cycle, a GO and a last half on     15  8  2  36
 the other lane, or last halves on both
 lanes
 three per cycle                            10  8  2  41
 =========================================  ==  =  =  ======
 
-B is the largest number of fill stalls in a wait of that length, at most 2
-in any 12 cycles. The bound is missed by 1 cycle when three budgets start in
-every cycle for 10 cycles and the wait holds four pairs of fill stalls.
+The completions run back to back from the first grant, so B counts the fill
+stalls of the whole run, n - 1 + B cycles long, at most 2 in any 12 cycles.
+The bound is missed by 1 cycle when three budgets start in every cycle for 10
+cycles and the run holds four pairs of fill stalls.
 
 A chained write that replayed on a line in E or M waits on no GO or half, so
 the budget of a snoop parked on it starts at the snoop's acceptance. The snoop
