@@ -684,11 +684,11 @@ granted in the first cycle without a bubble. At each of its own offers the
 completion is granted unless a snoop or a bubble takes the cycle, and the
 arbiter gives it the slot after 3 snoop grants because the count is held
 across urgent grants. Its bubbles are at most two tag writes of ops granted
-before the displacement and at most 3 fill stalls in those 13 cycles (one pair
-and one more), so it is granted by its fifth offer, at most 13 cycles after
-the displacement. While the queue holds more than 8 snoops, no completion
-without a parked snoop is granted, displaced or not. A concurrent assertion in
-the arbiter checks the bound.
+before the displacement and one fill stall in five cycles, so it is granted
+by its fifth offer, at most 13 cycles after the displacement. While the
+queue holds more than 8 snoops, no completion without a parked snoop is
+granted, displaced or not. A concurrent assertion in the arbiter checks the
+bound.
 
 The turns cost the bank's completions with a parked snoop at most one cycle
 each, because an offer of the displaced completion that is not granted goes
@@ -903,10 +903,14 @@ is the resend path while the fill queue keeps up. An ownership read needs the
 fill write and its port's landing instead of the resend and takes no longer
 while its macros are free, so the figure for a single parked snoop (L) is 10
 cycles. A last half of an ownership read that waits for its macro adds its
-wait, up to bound F2. A busy port and a plain request of the slice offered
-ahead delay the resend handshake by at most 7 cycles more (see the section on
-write resend), so a single waiting snoop is answered within about 17 cycles of
-its budget start, plus at most 4 for fill stalls and tag write bubbles.
+wait in the fill queue. That is bound F2 at the head, and before it 12 cycles
+for each one or two read halves ahead of it on the same macro. The snoop bound
+therefore does not hold while pipeline ops keep that macro busy in every cycle
+and read halves queue on it (three halves ahead give about 49 cycles). A busy
+port and a plain request of the slice offered ahead delay the resend handshake
+by at most 7 cycles more (see the section on write resend), so a single
+waiting snoop is answered within about 17 cycles of its budget start, plus at
+most 4 for fill stalls and tag write bubbles.
 
 Completions with a parked snoop are served oldest first and take every grant
 of the bank except fill stalls, and the commit lines do not limit them. The
