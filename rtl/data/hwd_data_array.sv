@@ -478,6 +478,31 @@ module hwd_data_array
   `HWD_ASSERT(a_host_read_after_load,
               host_rd_valid_i |-> !(d1_host && (d1_op_q.host_idx == host_rd_idx_i))
               && !(host_load_q && (host_load_idx_q == host_rd_idx_i)), clk_i, rst_ni)
+  // The host line a completion merges must match the last halves written
+  // for its tracker, whatever lane select picked them.
+`ifndef SYNTHESIS
+  line_t [TrkPerBank-1:0] host_model_q;
+  line_t                  host_model_rd_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < NumDataLanes; l++) begin
+      if (fill_write[l] && fill_half[l].write) begin
+        host_model_q[fill_half[l].trk][fill_half[l].half*HalfW+:HalfW] <= fill_half[l].data;
+      end
+    end
+    if (host_load_q) begin
+      host_model_q[host_load_idx_q] <= out_q.data;
+    end
+    if (host_rd_valid_i) begin
+      host_model_rd_q <= host_model_q[host_rd_idx_i];
+    end
+  end
+
+  `HWD_ASSERT(a_host_line_lane,
+              op_valid_i && op_i.use_commit && (op_i.op == DataWrite) && !(&op_be)
+              |-> host_line == host_model_rd_q, clk_i, rst_ni)
+`endif
+
   `HWD_COVER(c_commit_all_full, &commit_full_q, clk_i, rst_ni)
   `HWD_ASSERT(a_out_has_dst, out_valid_o |-> out_o.dst != DstNone, clk_i, rst_ni)
 

@@ -218,8 +218,10 @@ module hwd_fill_queue
   `HWD_COVER(c_host_half_held, host_busy_i[0] && head_valid[0] && head[0].write, clk_i, rst_ni)
   `HWD_COVER(c_host_same_half, write[0] && write[1] && head[0].write && head[1].write &&
              (head[0].half == head[1].half), clk_i, rst_ni)
+  `HWD_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
 
   // stall history
+`ifndef SYNTHESIS
   logic [PairGap-2:0] stall_hist_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,6 +235,6 @@ module hwd_fill_queue
   `HWD_ASSERT(a_stall_rate, $countones({stall_hist_q, stall_q}) <= 2, clk_i, rst_ni)
   `HWD_ASSERT(a_stall_pair, stall_q && !stall_hist_q[0] |=> stall_q, clk_i, rst_ni)
   `HWD_COVER(c_stall_pair, stall_q && stall_hist_q[0], clk_i, rst_ni)
-  `HWD_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
+`endif
 
 endmodule
