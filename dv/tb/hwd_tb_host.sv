@@ -90,7 +90,7 @@ module hwd_tb_host
   line_t  mem[longint];
   int     dir[longint];
   bit     held[longint];
-  int     uqid_snoop[int];
+  longint uqid_snoop[int];
   int     uqid_pull[int];
   int     next_uqid;
 
@@ -628,7 +628,7 @@ module hwd_tb_host
         end else if (!uqid_snoop.exists(u)) begin
           tb_error($sformatf("D2H Response with UQID %0d that names no snoop", u));
         end else begin
-          automatic longint line = longint'(uqid_snoop[u]);
+          automatic longint line = uqid_snoop[u];
           automatic cpu_t c = cpu[line];
           if (c.rsp_seen) tb_error($sformatf("second response to snoop UQID %0d", u));
           c.rsp_seen  = 1'b1;
@@ -664,7 +664,7 @@ module hwd_tb_host
         if (inject_uqid.exists(u)) begin
           inject_uqid[u]++;
         end else if (uqid_snoop.exists(u)) begin
-          automatic longint line = longint'(uqid_snoop[u]);
+          automatic longint line = uqid_snoop[u];
           automatic cpu_t c = cpu[line];
           automatic line_t v = mem_get(line);
           ref_snoop_data(u, be, d2h_data_i.data, cycle);
@@ -746,7 +746,7 @@ module hwd_tb_host
             if (c.uqid < 0) break;
             c.snp_sent = 1'b1;
             c.sent_at  = cycle;
-            uqid_snoop[c.uqid] = int'(line);
+            uqid_snoop[c.uqid] = line;
             cpu[line] = c;
             h2d_req_valid_o <= 1'b1;
             h2d_req_o.opcode <= c.snp_op;
