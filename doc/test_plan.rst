@@ -105,6 +105,10 @@ request to a line in the victim buffer    ``race_t2_victim``,             ``c_tr
                                           ``race_victim_fill_set``
 a bank refused for want of an entry       ``race_victim_fill_set``        ``c_refuse_vb_full``, ``c_steal``
                                                                           and ``c_all_want`` (RTL)
+snoop copying a victim line that has not  ``cover_victim_sweep``          ``c_vb_copy_wait`` (RTL)
+reached its entry
+snoop copies of two banks pending         ``cover_victim_copy``           ``c_vb_copy_two`` (RTL)
+together
 ========================================  ==============================  ========================================
 
 Snoops
@@ -237,8 +241,10 @@ all 256 trackers                          ``race_snoop_write_load``,      ``c_al
 32 snoop slots                            ``race_snoop_queue_bank``,      ``c_snoop_slots_full``
                                           ``race_bound_bubbles``
 16 victim entries                         ``race_victim_fill_set``        ``c_victims_full``, ``c_refuse_vb_full``
-16 commit lines of a bank                 ``race_snoop_write_load``       ``c_commit_all_full`` and
-                                                                          ``c_sched_commit_full`` (RTL)
+16 commit lines of a bank                 none yet (``cover_commit_full`` ``c_commit_all_full`` and
+                                          streams the last halves of      ``c_sched_commit_full`` (RTL)
+                                          24 parked writes of one bank
+                                          and does not reach it)
 16 busy ways of a set                     ``ways_busy_banks``             ``c_refuse_ways_busy``
 chain of three or more trackers           ``race_chain``, ``coh_random``  ``c_chain_three``
 ========================================  ==============================  ========================================
@@ -259,8 +265,9 @@ range      ``c_flush_range_s``  ``c_flush_range_e``  ``c_flush_range_m``  ``c_fl
 
 The directed tests are ``flush_all``, ``flush_range``, ``own_flush``,
 ``flush_victim_credit`` and ``flush_retry_room``, and ``uc5_flush_traffic``
-and ``uc5_flush_traffic_own`` flush under traffic. A request refused for a
-running flush is ``c_refuse_flush``.
+and ``uc5_flush_traffic_own`` flush under traffic. ``cover_flush_range_busy``
+holds the upgrades of S lines in range at the host, so the walk meets them
+busy. A request refused for a running flush is ``c_refuse_flush``.
 
 Errors
 ======
@@ -288,9 +295,10 @@ Class               Test                        Cover point
 ``ErrDataCredit``   ``err_data_credit``         ``c_err_data_credit``
 ==================  ==========================  ==========================
 
-``err_banks_lanes`` raises errors from every bank and lane, and
-``c_err_two_classes`` counts cycles in which two classes are logged
-together.
+``err_banks_lanes`` raises errors from every bank and lane.
+``cover_err_two_classes`` sends a GO and a half for free trackers at
+distances from -6 to 6 cycles, and ``c_err_two_classes`` counts the cycles
+in which two classes are logged together.
 
 Flow Control
 ============
@@ -308,8 +316,7 @@ Channel                                   Tests                           Cover 
 D2H Request without credit                ``race_snoop_load``,            ``c_d2h_req_no_credit``
                                           ``flush_victim_credit``
 D2H Response without credit               ``flush_victim_credit``         ``c_d2h_rsp_no_credit``
-D2H Data without credit                   none yet (no test withholds     ``c_d2h_data_no_credit``
-                                          D2H Data credits)
+D2H Data without credit                   ``cover_d2h_data_credit``       ``c_d2h_data_no_credit``
 snoop data and pull data together         ``coh_random``                  ``c_d2h_data_snoop_and_pull``
 H2D Request, host credits used up         ``race_snoop_queue_bank``       ``c_h2d_req_used_up``
 H2D Request without credit                ``err_req_credit``              ``c_h2d_req_no_credit``

@@ -2,47 +2,42 @@
 // hwd_tb_tests_cover.svh : top-level test programs, rare limits and overlaps
 // =============================================================================
 
-  localparam int     CoverWaitLimit   = 5000;
-  localparam int     CoverRspLimit    = 40;
+  localparam int CoverWaitLimit    = 5000;
+  localparam int CoverRspLimit     = 40;
 
-  localparam int     CoverFlushSet    = 120;
-  localparam int     CoverFlushWalk   = 2000;
+  localparam int CoverFlushSet     = 120;
+  localparam int CoverFlushWalk    = 2000;
 
-  localparam int     CoverDataSet     = 130;
-  localparam int     CoverDataLines   = 12;
-  localparam int     CoverDataSettle  = 200;
+  localparam int CoverDataSet      = 130;
+  localparam int CoverDataLines    = 12;
+  localparam int CoverDataSettle   = 200;
 
-  localparam int     CoverErrSet      = 140;
-  localparam int     CoverErrSkew     = 6;
-  localparam int     CoverErrGoCqid   = 12;
-  localparam int     CoverErrHalfCqid = 20;
+  localparam int CoverErrSet       = 140;
+  localparam int CoverErrSkew      = 6;
+  localparam int CoverErrGoCqid    = 12;
+  localparam int CoverErrHalfCqid  = 20;
 
-  localparam int     CoverCommitBank  = 1;
-  localparam int     CoverCommitSet0  = 150;
-  localparam int     CoverCommitRounds = 12;
+  localparam int CoverCommitBank   = 1;
+  localparam int CoverCommitSet0   = 150;
+  localparam int CoverCommitRounds = 12;
 
-  localparam int     CoverCopySet0    = 200;
-  localparam int     CoverCopyRounds  = 24;
+  localparam int CoverCopySet0     = 200;
+  localparam int CoverCopyRounds   = 24;
 
-  localparam int     CoverSweepSet0   = 10;
-  localparam int     CoverSweepFirst  = -8;
-  localparam int     CoverSweepLast   = 24;
+  localparam int CoverSweepSet0    = 10;
+  localparam int CoverSweepFirst   = -8;
+  localparam int CoverSweepLast    = 24;
 
   // ===========================================================================
   // D2H Data monitor
   // ===========================================================================
 
-  // Records each D2H Data message while armed, with whether its UQID named
-  // a snoop or a WritePull when it was sent.
-  bit     cover_data_watch;
-  longint cover_data_at[$];
-  bit     cover_data_pull[$];
+  // UQIDs of the D2H Data messages sent while armed, in order
+  bit cover_data_watch;
+  int cover_data_uqid[$];
 
   always @(posedge clk) begin
-    if (cover_data_watch && d2h_data_valid) begin
-      cover_data_at.push_back(cycle);
-      cover_data_pull.push_back(u_host.uqid_pull.exists(int'(d2h_data.uqid)));
-    end
+    if (cover_data_watch && d2h_data_valid) cover_data_uqid.push_back(int'(d2h_data.uqid));
   end
 
   // ===========================================================================
@@ -217,8 +212,7 @@
                     u_host.h2d_cred[0], CoverDataLines, "expected the rest of the depth"));
 
     // credits back: snoop data ahead of the pull data
-    cover_data_at.delete();
-    cover_data_pull.delete();
+    cover_data_uqid.delete();
     cover_data_watch = 1'b1;
     u_host.d2h_hold_until[2] = 0;
     n = 0;
@@ -231,17 +225,17 @@
     last_snoop = -1;
     first_pull = -1;
     pulls      = 0;
-    foreach (cover_data_pull[k]) begin
-      if (cover_data_pull[k]) begin
+    foreach (cover_data_uqid[k]) begin
+      if (cover_data_uqid[k] == u_host.jobs[cqid].pull_uqid) begin
         pulls++;
         if (first_pull < 0) first_pull = k;
       end else begin
         last_snoop = k;
       end
     end
-    check(pulls == 1 && cover_data_pull.size() == CoverDataLines + 1,
+    check(pulls == 1 && cover_data_uqid.size() == CoverDataLines + 1,
           $sformatf("%0d data messages with %0d pulls after the credits returned",
-                    cover_data_pull.size(), pulls));
+                    cover_data_uqid.size(), pulls));
     check(first_pull > last_snoop,
           $sformatf("pull data sent as message %0d, ahead of snoop data at %0d", first_pull,
                     last_snoop));
@@ -344,8 +338,12 @@
   // of them. The writes without a snoop get half 1 first, and `lead` cycles
   // later half 1 of every parked write arrives, two per cycle. The plain
   // writes then hold their commit lines while the parked ones take every
-  // grant and ask for a line each cycle.
-  task automatic cover_commit_round(int round, int lines, int plain, int lead, int queued);
+  // grant and ask for a line each cycle. With `late` set, the snoops park
+  // before any half, and all halves 0 and then all halves 1 arrive in one
+  // stream, so the fill writes of the first halves are still running when
+  // the writes finish two per cycle.
+  task automatic cover_commit_round(int round, int lines, int plain, int lead, int queued,
+                                   bit late);
     longint      line[$];
     longint      idle[$];
     int          cqid[$];
@@ -354,8 +352,9 @@
     int          total = lines + plain;
     int          start_writes[NumPorts];
     int          done;
-    string       what  = $sformatf("round %0d, %0d parked and %0d plain writes, lead %0d", round,
-                                   lines, plain, lead);
+    string       what  = $sformatf("round %0d, %0d parked and %0d plain writes, %s", round,
+                                   lines, plain,
+                                   late ? "all halves late" : $sformatf("lead %0d", lead));
 
     for (int p = 0; p < NumPorts; p++) start_writes[p] = race_writes_done(p);
     for (int i = 0; i < total; i++) begin
@@ -374,7 +373,7 @@
       u_host.script_go(c);
     end
     clocks(40);
-    for (int i = 0; i < total; i++) u_host.script_half(cqid[i], 0);
+    if (!late) for (int i = 0; i < total; i++) u_host.script_half(cqid[i], 0);
     clocks(40);
     for (int i = plain; i < total; i++) u_host.script_snoop(line[i], op[i]);
     clocks(80);
@@ -384,9 +383,15 @@
                       line[i]));
 
     // the last halves, plain writes first
-    for (int i = 0; i < plain; i++) u_host.script_half(cqid[i], 1);
-    clocks(lead);
-    for (int i = plain; i < total; i++) u_host.script_half(cqid[i], 1);
+    if (late) begin
+      for (int i = 0; i < total; i++) u_host.script_half(cqid[i], 0);
+      clocks((total + 1) / 2);
+      for (int i = 0; i < total; i++) u_host.script_half(cqid[i], 1);
+    end else begin
+      for (int i = 0; i < plain; i++) u_host.script_half(cqid[i], 1);
+      clocks(lead);
+      for (int i = plain; i < total; i++) u_host.script_half(cqid[i], 1);
+    end
     for (int i = 0; i < queued; i++) begin
       idle.push_back(set_line(CoverCommitBank, CoverCommitSet0 + i, 32 + round));
       u_host.script_snoop(idle[i], SnpData);
@@ -426,17 +431,23 @@
     int queued = 0;
     int rounds = CoverCommitRounds;
     int step   = 1;
+    int late_lines  = 20;
+    int late_rounds = 3;
     void'($value$plusargs("COMMIT_LINES=%d", lines));
     void'($value$plusargs("COMMIT_PLAIN=%d", plain));
     void'($value$plusargs("COMMIT_QUEUED=%d", queued));
     void'($value$plusargs("COMMIT_ROUNDS=%d", rounds));
     void'($value$plusargs("COMMIT_STEP=%d", step));
+    void'($value$plusargs("COMMIT_LATE_LINES=%d", late_lines));
+    void'($value$plusargs("COMMIT_LATE_ROUNDS=%d", late_rounds));
     wait_init();
     all_ports_quiet();
     wait_worst        = 0;
     wait_worst_accept = 0;
     wait_worst_fwd    = 0;
-    for (int r = 0; r < rounds; r++) cover_commit_round(r, lines, plain, r * step, queued);
+    for (int r = 0; r < rounds; r++) cover_commit_round(r, lines, plain, r * step, queued, 1'b0);
+    for (int r = 0; r < late_rounds; r++)
+      cover_commit_round(rounds + r, late_lines, plain, 0, queued, 1'b1);
     $display("commit_full: worst %0d cycles after the last half awaited (%s), limit %0d",
              wait_worst, wait_worst_what, WaitRspLimit);
     reg_expect(RegErrStatus, 0, "error log after the writes");
