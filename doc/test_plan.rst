@@ -243,7 +243,7 @@ all 256 trackers                          ``race_snoop_write_load``,      ``c_al
 16 victim entries                         ``race_victim_fill_set``        ``c_victims_full``, ``c_refuse_vb_full``
 16 commit lines of a bank                 none yet (``cover_commit_full`` ``c_commit_all_full`` and
                                           streams the last halves of      ``c_sched_commit_full`` (RTL)
-                                          24 parked writes of one bank
+                                          20 parked writes of one bank
                                           and does not reach it)
 16 busy ways of a set                     ``ways_busy_banks``             ``c_refuse_ways_busy``
 chain of three or more trackers           ``race_chain``, ``coh_random``  ``c_chain_three``
