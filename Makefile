@@ -18,7 +18,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage mutants model formal synth clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage mutants model formal synth gls clean
 
 all: lint elab test
 
@@ -100,6 +100,10 @@ formal:
 
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth
+
+# gate-level simulation of the small configuration's netlist, outside CI
+gls:
+	bash syn/run_gls.sh $(BUILD)/gls
 
 clean:
 	rm -rf $(BUILD)
