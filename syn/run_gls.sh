@@ -69,12 +69,6 @@ cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=$(ls "$cells"/*RVT*.v 2>/dev/null) || fail "no cell models in $cells"
 [ -f "$cells/empty.v" ] || fail "no $cells/empty.v"
 
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-libs="$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-      $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-      $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz $lib_dir/fakeram7_256x256.lib
-      $lib_dir/fakeregfile_128x64.lib $lib_dir/fakeregfile_64x64.lib"
-
 # The work folder holds only this configuration, so its reuse key, which
 # leaves out the define, still names the right netlist.
 start=$(date +%s)
@@ -83,26 +77,18 @@ VERILOG_DEFINES=-DHWD_SMALL bash "$root/syn/synth_unit.sh" "$build/synth" hwd_dc
 netlist=$build/synth/results/asap7/hwd_dcoh/base/1_2_yosys.v
 [ -s "$netlist" ] || fail "no netlist at $netlist"
 
-# one flat netlist of standard cells
-read_libs=""
-for lib in $libs; do
-  read_libs="$read_libs read_liberty -lib $lib;"
-done
-rm -f "$build/hwd_dcoh_flat.v"
-yosys -q -l "$build/flatten.log" -p "$read_libs read_verilog $netlist;
-  hierarchy -check -top hwd_dcoh; setattr -mod -unset keep_hierarchy; flatten;
-  tee -q -o $build/stat.txt stat; write_verilog -noattr $build/hwd_dcoh_flat.v" ||
-  fail "flattening the netlist failed, see $build/flatten.log"
-flat=$build/hwd_dcoh_flat.v
-[ -s "$flat" ] || fail "no flat netlist"
-cell_count=$(awk '/cells$/ && $1 ~ /^[0-9]+$/ { print $1; exit }' "$build/stat.txt")
-[ -n "$cell_count" ] || fail "no cell count in $build/stat.txt"
-echo "run_gls: netlist of $cell_count cells, synthesis and flattening took $(( $(date +%s) - start )) s"
+# The netlist is simulated as written, one file of standard cell modules
+# that Icarus elaborates into one flat design. Flattening it in Yosys first
+# took more than 11 GB for the 180 MB file.
+stat=$build/synth/reports/asap7/hwd_dcoh/base/synth_stat.txt
+cell_count=$(awk '$3 == "hwd_dcoh" && $1 ~ /^[0-9]+$/ { print $1 }' "$stat" 2>/dev/null)
+[ -n "$cell_count" ] || fail "no cell count of hwd_dcoh in $stat"
+echo "run_gls: netlist of $cell_count cells, synthesis took $(( $(date +%s) - start )) s"
 
 # Macros, if any, are simulated with the project's models.
 macro_models=()
 for macro in fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64; do
-  if grep -q "^ *$macro " "$flat"; then
+  if grep -q "^ *$macro " "$netlist"; then
     macro_models+=("$root/rtl/macros/$macro.sv")
   fi
 done
@@ -112,13 +98,18 @@ echo "run_gls: ${#macro_models[@]} macro types in the netlist"
 # Icarus run
 # =============================================================================
 
+# The compile and the run are capped in memory (HWD_GLS_MEM_GB, default 20),
+# so that a machine too small for the netlist ends the run and not others.
+memory_kb=$(( ${HWD_GLS_MEM_GB:-20} * 1024 * 1024 ))
 start=$(date +%s)
-iverilog -g2012 -s hwd_gls_tb -o "$build/gls.vvp" "$tb" "$flat" "${macro_models[@]}" \
-  $models "$cells/empty.v" > "$build/compile.log" 2>&1 || {
+( ulimit -v $memory_kb
+  iverilog -g2012 -s hwd_gls_tb -o "$build/gls.vvp" "$tb" "$netlist" "${macro_models[@]}" \
+    $models "$cells/empty.v" ) > "$build/compile.log" 2>&1 || {
   grep -v "sorry: ifnone" "$build/compile.log" | tail -n 20
   fail "Icarus could not compile the netlist, see $build/compile.log"
 }
 echo "run_gls: Icarus compile took $(( $(date +%s) - start )) s"
 start=$(date +%s)
-vvp -n "$build/gls.vvp" > "$build/sim.log" 2>&1 || true
+( ulimit -v $memory_kb
+  vvp -n "$build/gls.vvp" ) > "$build/sim.log" 2>&1 || true
 verdict "$build/sim.log" $(( $(date +%s) - start ))
