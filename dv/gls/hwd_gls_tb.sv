@@ -854,6 +854,7 @@ module hwd_gls_tb;
     join
     expect_b(2, 4'h9, 1);
     device_line = written;
+    read_line(3, 4'h3);
     expect_counts(2, 0, 0);
     $display("GLS: write upgrade passed");
 
@@ -898,7 +899,7 @@ module hwd_gls_tb;
     quiet();
     expect_counts(3, 2, 1);
     for (int p = 0; p < NumPorts; p++) begin
-      if (r_count[p] != (p == 1 ? 6 : p == 3 ? 2 : 0)) begin
+      if (r_count[p] != (p == 1 ? 6 : p == 3 ? 4 : 0)) begin
         fail($sformatf("port %0d returned %0d R beats", p, r_count[p]));
       end
       if (b_count[p] != (p == 0 || p == 2 ? 1 : 0)) begin
@@ -915,7 +916,7 @@ module hwd_gls_tb;
     expect_register(RegOccTrk, 32'hFFFF_FFFF, 32'h0, "OCC_TRK");
     expect_register(RegOccSnpVb, 32'hFFFF_FFFF, 32'h0, "OCC_SNP_VB");
 
-    $display("GLS PASS: %0d cycles, 3 D2H requests, 2 responses, 1 data line, 8 R beats, 2 B",
+    $display("GLS PASS: %0d cycles, 3 D2H requests, 2 responses, 1 data line, 10 R beats, 2 B",
              cycle);
     $finish;
   end
