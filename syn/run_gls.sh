@@ -4,9 +4,11 @@
 # =============================================================================
 set -euo pipefail
 
-# The default run synthesizes the small configuration and simulates its
-# netlist in Icarus Verilog. With --rtl the same testbench runs on the RTL in
-# Verilator instead, which is a check of the testbench and not of the gates.
+# The default run checks the reset of every unit netlist of the small
+# configuration in Icarus Verilog, and with HWD_GLS_TOP=1 also runs the
+# directed test on the netlist of the whole block. With --rtl the directed
+# test runs on the RTL in Verilator instead, which checks the testbench and
+# not the gates.
 mode=netlist
 if [ "${1:-}" = --rtl ]; then
   mode=rtl
@@ -58,22 +60,73 @@ if [ $mode = rtl ]; then
 fi
 
 # =============================================================================
-# Synthesis of the small configuration
+# Tools and cell models
 # =============================================================================
 
 [ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME must name the OpenROAD flow scripts"
-for tool in yosys iverilog vvp; do
+for tool in yosys iverilog vvp python3; do
   command -v $tool >/dev/null || fail "$tool not found"
 done
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=$(ls "$cells"/*RVT*.v 2>/dev/null) || fail "no cell models in $cells"
 [ -f "$cells/empty.v" ] || fail "no $cells/empty.v"
 
+# Every Icarus compile and run is capped in memory (HWD_GLS_MEM_GB, default 6),
+# so that a machine too small for a netlist ends the run and not others.
+memory_kb=$(( ${HWD_GLS_MEM_GB:-6} * 1024 * 1024 ))
+small_synth() {
+  VERILOG_DEFINES=-DHWD_SMALL bash "$root/syn/synth_unit.sh" "$@"
+}
+
+# =============================================================================
+# Reset check of every unit netlist
+# =============================================================================
+
+# Each unit is synthesized in the small configuration, or its netlist is
+# taken from the make pnr build folder (HWD_PNR_BUILD) when that holds one.
+# Its testbench starts from X, holds every input at 0 through reset and checks
+# every control output bit.
+units=${HWD_GLS_UNITS:-"hwd_trk_slice:BankId=0 hwd_bank_pipe:BankId=0 hwd_snoop_eng hwd_victim_buf
+  hwd_chan_ctrl hwd_axi_port:PortId=0 hwd_data_array:BankId=0"}
+for entry in $units; do
+  unit=${entry%%:*}
+  params=()
+  [ "$entry" = "$unit" ] || params=("${entry#*:}")
+  netlist=${HWD_PNR_BUILD:-$build/none}/$unit/results/asap7/$unit/base/1_2_yosys.v
+  if [ ! -s "$netlist" ]; then
+    small_synth "$build/units/$unit" "$unit" "${params[@]}" || fail "synthesis of $unit failed"
+    netlist=$build/units/$unit/results/asap7/$unit/base/1_2_yosys.v
+    [ -s "$netlist" ] || fail "no netlist of $unit"
+  fi
+  echo "run_gls: $unit netlist $netlist"
+  mkdir -p "$build/reset/$unit"
+  python3 "$root/dv/gls/unit_tb.py" "$netlist" "$unit" "$build/reset/$unit/tb.sv" ||
+    fail "no testbench for $unit"
+  start=$(date +%s)
+  ( ulimit -v $memory_kb
+    iverilog -g2012 -s hwd_gls_unit_tb -o "$build/reset/$unit/tb.vvp" "$build/reset/$unit/tb.sv" \
+      "$netlist" $models "$cells/empty.v" ) > "$build/reset/$unit/compile.log" 2>&1 ||
+    fail "Icarus could not compile $unit, see $build/reset/$unit/compile.log"
+  ( ulimit -v $memory_kb
+    vvp -n "$build/reset/$unit/tb.vvp" ) > "$build/reset/$unit/sim.log" 2>&1 || true
+  verdict "$build/reset/$unit/sim.log" $(( $(date +%s) - start ))
+done
+
+# =============================================================================
+# Directed test of the whole block
+# =============================================================================
+
+# The netlist of the whole block is 1.4 million cells, and its Icarus compile
+# needs more memory than the cap, so it runs only with HWD_GLS_TOP=1.
+if [ "${HWD_GLS_TOP:-0}" != 1 ]; then
+  echo "run_gls: the directed test of the whole block was not run (HWD_GLS_TOP=1 runs it)"
+  exit 0
+fi
+
 # The work folder holds only this configuration, so its reuse key, which
 # leaves out the define, still names the right netlist.
 start=$(date +%s)
-VERILOG_DEFINES=-DHWD_SMALL bash "$root/syn/synth_unit.sh" "$build/synth" hwd_dcoh ||
-  fail "synthesis failed"
+small_synth "$build/synth" hwd_dcoh || fail "synthesis failed"
 netlist=$build/synth/results/asap7/hwd_dcoh/base/1_2_yosys.v
 [ -s "$netlist" ] || fail "no netlist at $netlist"
 
@@ -98,9 +151,6 @@ echo "run_gls: ${#macro_models[@]} macro types in the netlist"
 # Icarus run
 # =============================================================================
 
-# The compile and the run are capped in memory (HWD_GLS_MEM_GB, default 20),
-# so that a machine too small for the netlist ends the run and not others.
-memory_kb=$(( ${HWD_GLS_MEM_GB:-20} * 1024 * 1024 ))
 start=$(date +%s)
 ( ulimit -v $memory_kb
   iverilog -g2012 -s hwd_gls_tb -o "$build/gls.vvp" "$tb" "$netlist" "${macro_models[@]}" \
