@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elab, test, coverage, mutants, model, formal and synth targets
+# Makefile : build, check, test and implementation targets
 # =============================================================================
 
 SHELL     := /bin/bash
@@ -18,7 +18,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage mutants model formal synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage mutants model formal synth pnr gls clean
 
 all: lint elab test
 
@@ -107,6 +107,13 @@ synth:
 
 pnr:
 	bash syn/run_pnr.sh $(BUILD)/pnr
+
+# -----------------------------------------------------------------------------
+# Gate-level checks of the small size configuration, outside CI
+# -----------------------------------------------------------------------------
+
+gls:
+	HWD_PNR_BUILD=$(BUILD)/pnr bash syn/run_gls.sh $(BUILD)/gls
 
 clean:
 	rm -rf $(BUILD)
