@@ -595,7 +595,7 @@ The slice picks in the order below.
 =====  ===================================================================
 Order  Candidate
 =====  ===================================================================
-1      displaced completion that is still owed a turn
+1      displaced completion, until it is granted
 2      completion with a parked snoop, oldest first
 3      other completion, round robin
 4      replay, round robin
@@ -628,33 +628,45 @@ displacement. A completion displaced in the cycle its own snoop parks, before
 the park shows in the table, goes back to its tracker and is picked again as
 urgent.
 
-A displaced completion is owed 6 turns. While it is owed a turn it is picked
-ahead of every other candidate, so it is offered again in the cycle after
-the grant of the completion that displaced it. It ranks as a completion at
-the arbiter, and each further displacement uses one turn. After its last
-turn it is an ordinary candidate. A displaced replay is owed no turn.
+A displaced completion keeps its turn until it is granted. While it holds
+the turn it is picked ahead of every other candidate, so it is offered again
+in the cycle after the grant of each urgent completion that displaces it. It
+ranks as a completion at the arbiter. A displaced replay is owed no turn.
 
-A displaced completion is granted at most 16 cycles after the cycle in which
+A displaced completion is granted at most 19 cycles after the cycle in which
 it is first displaced (the first cycle in which another op is offered in its
 place), provided the bank's snoop queue holds no more than 8 snoops in any of
 those cycles. While it waits, only it and urgent completions are offered, so
-no port request, flush op or replay is granted. Each urgent completion is
-granted in the first cycle without a bubble. At each of its own offers the
-completion is granted unless a snoop or a bubble takes the cycle, and the
-arbiter gives it the slot after 3 snoop grants because the count is held
-across urgent grants. Its bubbles are at most two tag writes of ops granted
-before the displacement and one fill stall in five cycles, so it is granted
-by its fifth offer, at most 13 cycles after the displacement. While the
-queue holds more than 8 snoops, no completion without a parked snoop is
-granted, displaced or not. A concurrent assertion in the arbiter checks the
-bound.
+no port request, flush op or replay is granted. The cycles of the wait are
+counted below.
 
-The turns cost the bank's completions with a parked snoop at most one cycle
-each, because an offer of the displaced completion that is not granted goes
-to a snoop or is a bubble. A completion is offered in place of urgent
-completions only when none is pending, so a run of urgent completions meets
-at most one displaced completion at its start, and it costs one cycle when no
-snoop waits in the bank's queue.
+* Each urgent completion is granted in the first cycle without a bubble.
+* At each of its own offers the completion is granted unless a snoop or a
+  bubble takes the cycle. The snoop count of the arbiter is held across
+  urgent grants, so at most 3 snoops take its offers before it gets the slot.
+* Its bubbles are at most two tag writes of ops granted before the
+  displacement and one fill stall in every five cycles.
+
+A loss at one of its offers costs two cycles, the lost offer and the grant of
+the urgent completion that displaces it again. A bubble at an urgent offer
+costs one. The worst case puts every loss at its own offers, so with the
+first urgent grant, 3 snoops, 2 tag writes and F fill stalls the completion
+is granted 1 + 2 x (3 + 2 + F) = 11 + 2F cycles after its displacement. Its
+offers lie between the first cycle, an urgent offer, and the cycle of its
+grant, so a wait of W cycles leaves W - 1 cycles for its fill stalls and at
+most one in five of them. F = 4 is the largest count that fits, and it gives
+a wait of 19 cycles. While the
+queue holds more than 8 snoops, no completion without a parked snoop is
+granted, displaced or not, and each offer of the displaced completion goes
+to a snoop. A concurrent assertion in the arbiter checks the bound.
+
+The turn costs the bank's completions with a parked snoop the completion's
+own grant and at most 3 snoop grants. An offer that is not granted goes to a
+snoop or is a bubble, and a bubble would have held an urgent completion as
+well. A completion is offered in place of urgent completions only when none
+is pending, so a run of urgent completions meets at most one displaced
+completion at its start, and it costs one cycle when no snoop waits in the
+bank's queue.
 
 Order of parked trackers
 ------------------------
@@ -662,20 +674,31 @@ Order of parked trackers
 Trackers with a parked snoop are served oldest first, both at the resend
 pick and at the op pick, so that the snoop whose budget started first is
 answered first. A tracker's age starts in the first cycle in which the
-slice's table shows every GO and half it waits for as arrived: its GO and
-every half taken from H2D Data for a request, or its replay result for a
-write that replayed on E or M. A half counts from the cycle after it is
-taken from its lane, before it is written. The age ends when the tracker's
-op is granted. Trackers whose ages start in the same cycle are served in
-index order.
+slice's table shows both a parked snoop and every GO and half the tracker
+waits for as arrived: its GO and every half taken from H2D Data for a
+request, or its replay result for a write that replayed on E or M. A half
+counts from the cycle after it is taken from its lane, before it is written,
+and a park counts from the cycle after it is recorded. The age ends when the
+tracker's op is granted. Trackers whose ages start in the same cycle are
+served in index order.
 
-Every tracker has an age, whether a snoop is parked on it or not, so a snoop
-that parks after its tracker's GO is ordered by the GO it waited on. The ages
-are kept in a 64 x 64 matrix of flops. In every cycle in which a tracker has
-no age, its row is loaded with the set of trackers that have one, and its
-column is cleared in every row. The oldest candidate is the one that no
-other candidate precedes, which takes one AND-OR level of 64 inputs per
-tracker and no compare of counters.
+A snoop's budget starts at the later of its acceptance and the last GO or
+half its tracker waits on, and the age follows the later of its park and
+that last GO or half. The two orders therefore agree except for a snoop that
+parks after its tracker's data is in. Its age starts one cycle after its park
+and so 6 cycles after its acceptance when it meets an empty bank queue (the
+presentation path of the section on the snoop bound). It can then be served
+after a tracker whose budget started up to 6 cycles after its own, and it
+never passes a tracker whose budget started before its acceptance. A
+tracker without a parked snoop has no age, so a stream of snoops on trackers
+whose data came in long before cannot pass a younger tracker whose snoop is
+already parked.
+
+The ages are kept in a 64 x 64 matrix of flops. In every cycle in which a
+tracker has no age, its row is loaded with the set of trackers that have
+one, and its column is cleared in every row. The oldest candidate is the one
+that no other candidate precedes, which takes one AND-OR level of 64 inputs
+per tracker and no compare of counters.
 
 Flush range flag
 ----------------
@@ -872,8 +895,9 @@ cycles). X covers two costs at the start of a run of parked completions: a
 plain resend request that the slice offers ahead of the first parked tracker
 is raised and taken in the next cycle (1), and a displaced completion takes
 one grant (1, because no snoop waits in the queue when every slot is parked).
-A snoop accepted after its tracker's age started is served ahead of some
-younger budgets, and it is counted among the n.
+A snoop accepted after its tracker's data is in starts its tracker's age 6
+cycles after its budget, so it is counted among the n of every tracker whose
+budget starts up to 6 cycles after its own.
 
 Budgets in one bank start at most three per cycle (a GO and a last half on
 each lane). The figures for 32 snoops parked in one bank are listed below.
@@ -890,6 +914,30 @@ three per cycle                            10  9  2  42
 B is the number of fill stalls in a wait of that length at one in every five
 cycles. The bound is missed by 2 cycles when three budgets start in every
 cycle for 10 cycles and every fifth cycle of the wait is a fill stall.
+
+Snoops accepted after their trackers' data is in are ordered by their parks.
+When they are accepted one per cycle on 31 trackers of one bank whose data
+came in before the budget of a 32nd tracker started, the first of them
+parks 5 cycles after its acceptance and its age starts a cycle later, so
+every one of them is younger than the 32nd tracker. The figures of this case
+are listed below, with the port idle and the fill stalls at one in five
+cycles.
+
+=============================================  ================  ======
+Snoop                                          Counted from      Cycles
+=============================================  ================  ======
+on the 32nd tracker, served first              its last half     15
+                                               (L + X + B,
+                                               10 + 2 + 3)
+last of the 31, served in acceptance order     its acceptance    25
+at one completion per cycle                    (6 + 9 + X + B,
+                                               6 + 9 + 2 + 8)
+=============================================  ================  ======
+
+The 9 cycles of the second row are the path of the cycle table from the
+resend pick to the response, which starts in the cycle the age starts. Its B
+counts the fill stalls in the 36 cycles from the first park to the grant of
+the last completion.
 
 A chained write that replayed on a line in E or M waits on no GO or half, so
 the budget of a snoop parked on it starts at the snoop's acceptance. The snoop
