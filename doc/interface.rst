@@ -728,9 +728,10 @@ SnpInv gets RspIHitSE and takes the line to I. The later completion of that
 upgrade uses the host's halves (RdOwn) or the full resent line (RdOwnNoData),
 never the copy the snoop removed.
 
-A waiting snoop keeps its slot. Its 40-cycle response budget counts from the arrival of the last GO or half that
-its tracker waits on. A GO and a snoop to the same line that arrive in the
-same cycle are handled GO first.
+A waiting snoop keeps its slot. Its 40-cycle response budget counts from the
+arrival of the last GO or half that its tracker waits on, or from the
+snoop's acceptance when the tracker already holds them. A GO and a snoop to
+the same line that arrive in the same cycle are handled GO first.
 
 When the head completes with a successor in its chain, the line stays busy
 and ownership passes to the successor only from the successor's own GO. A
