@@ -235,10 +235,8 @@ module hwd_bank_arb
       if (starve_q != StarveW'(StarveSlots)) begin
         starve_d = starve_q + 1'b1;
       end
-    end else if (trk_op_valid_i && trk_op_i.urgent) begin
-      // A completion displaced by urgent ones keeps its count.
-      starve_d = starve_q;
-    end else if (!trk_complete) begin
+    end else if (!trk_complete && !trk_urgent) begin
+      // An urgent offer keeps the count of the completion it displaced.
       starve_d = '0;
     end
   end
@@ -315,6 +313,7 @@ module hwd_bank_arb
 
   // A displaced completion is granted within DisplaceBound cycles of its
   // displacement while the snoop queue holds no backlog.
+`ifndef SYNTHESIS
   localparam int unsigned DisplaceBound = 16;
   localparam int unsigned DisplaceW     = $clog2(DisplaceBound + 2);
 
@@ -362,5 +361,6 @@ module hwd_bank_arb
 
   `HWD_ASSERT(a_displaced_granted, disp_valid_q && disp_clean_q && !snp_backlog_i &&
               (disp_age_q >= DisplaceW'(DisplaceBound)) |-> disp_grant, clk_i, rst_ni)
+`endif
 
 endmodule

@@ -692,7 +692,8 @@ module hwd_trk_sched
     `HWD_ASSERT(a_sched_resend_owner, cb_busy_q[c] |->
                 rec_i[cb_trk_q[c]].write && trk_held_q[cb_trk_q[c]] &&
                 (trk_line_q[cb_trk_q[c]] == commit_idx_t'(c)) &&
-                (ctl_i[cb_trk_q[c]].state inside {TrkIssued, TrkCommit, TrkComplete}), clk_i, rst_ni)
+                (ctl_i[cb_trk_q[c]].state inside {TrkIssued, TrkCommit, TrkComplete}),
+                clk_i, rst_ni)
     `HWD_ASSERT(a_sched_loaded_busy, cb_loaded_q[c] |-> cb_busy_q[c], clk_i, rst_ni)
   end
   for (genvar i = 0; i < TrkPerBank; i++) begin : g_held_assert
@@ -729,6 +730,7 @@ module hwd_trk_sched
               (redo_turns_q <= TurnW'(RedoTurns)), clk_i, rst_ni)
 
   // oldest first against a reference count of cycles
+`ifndef SYNTHESIS
   logic [31:0]                  cycle_q;
   logic [TrkPerBank-1:0][31:0]  start_q;
 
@@ -763,6 +765,8 @@ module hwd_trk_sched
               urgent_pick_valid && first_by_start(urgent_vec, urgent_pick_idx), clk_i, rst_ni)
   `HWD_ASSERT(a_sched_resend_oldest, rs_pick_urgent |->
               rs_old_valid && first_by_start(rs_parked, rs_old_idx), clk_i, rst_ni)
+`endif
+
   `HWD_ASSERT(a_sched_early_line, |resend_valid_o && (ctl_i[rs_trk_q].state == TrkIssued) |->
               ctl_i[rs_trk_q].parked && arrived[rs_trk_q] && !ctl_i[rs_trk_q].go_err,
               clk_i, rst_ni)
