@@ -312,9 +312,11 @@ module hwd_bank_arb
   `HWD_ASSERT_STABLE(a_flush_stable, flush_valid_i, flush_ready_o, flush_set_i, clk_i, rst_ni)
 
   // A displaced completion is granted within DisplaceBound cycles of its
-  // displacement while the snoop queue holds no backlog.
+  // first displacement while the snoop queue holds no backlog. The bound
+  // takes 3 snoops, 2 tag write bubbles and a fill stall in five cycles, each
+  // at one of its own offers and each followed by an urgent grant.
 `ifndef SYNTHESIS
-  localparam int unsigned DisplaceBound = 16;
+  localparam int unsigned DisplaceBound = 19;
   localparam int unsigned DisplaceW     = $clog2(DisplaceBound + 2);
 
   logic                 offer_open_q;

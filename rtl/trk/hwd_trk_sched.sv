@@ -53,10 +53,6 @@ module hwd_trk_sched
   // commit lines that trackers without a parked snoop may hold
   localparam int unsigned PlainLines = CommitDepth / 4;
 
-  // priority offers owed to a displaced completion
-  localparam int unsigned RedoTurns = 6;
-  localparam int unsigned TurnW     = $clog2(RedoTurns + 1);
-
   // ===========================================================================
   // Candidate vectors
   // ===========================================================================
@@ -374,10 +370,9 @@ module hwd_trk_sched
   trk_op_t               next_q;
   logic                  taken_q;
 
-  // displaced completion still owed a turn
+  // displaced completion, first pick until its grant
   logic                  redo_valid_q;
   trk_idx_t              redo_idx_q;
-  logic [TurnW-1:0]      redo_turns_q;
   logic                  redo_pick;
 
   assign op_valid = taken_q ? next_valid_q : held_valid_q;
@@ -418,7 +413,7 @@ module hwd_trk_sched
   );
 
   // A displacement always loads an urgent completion. Otherwise a displaced
-  // completion owed a turn goes first.
+  // completion goes first.
   always_comb begin
     op_pick_valid  = rr_pick_valid;
     op_pick_idx    = rr_pick_idx;
@@ -487,22 +482,17 @@ module hwd_trk_sched
     end
   end
 
-  // The first displacement of a completion makes it owed RedoTurns turns,
-  // and each further one uses a turn. The debt ends with the grant.
+  // A displaced completion keeps its turn until it is granted, however often
+  // it is displaced again, because each loss at its offer costs it a further
+  // urgent grant and a fixed count of turns can run out inside the loss
+  // budget.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       redo_valid_q <= 1'b0;
       redo_idx_q   <= '0;
-      redo_turns_q <= '0;
     end else if (op_displace && (op.kind == TrkOpComplete)) begin
-      if (redo_valid_q && (redo_idx_q == op.idx)) begin
-        redo_valid_q <= (redo_turns_q != TurnW'(1));
-        redo_turns_q <= redo_turns_q - 1'b1;
-      end else begin
-        redo_valid_q <= 1'b1;
-        redo_idx_q   <= op.idx;
-        redo_turns_q <= TurnW'(RedoTurns);
-      end
+      redo_valid_q <= 1'b1;
+      redo_idx_q   <= op.idx;
     end else if (redo_valid_q && !done_vec[redo_idx_q] && !offered[redo_idx_q]) begin
       redo_valid_q <= 1'b0;
     end
@@ -726,8 +716,11 @@ module hwd_trk_sched
   `HWD_ASSERT(a_sched_redo_next, redo_pick && op_valid && op.urgent && op_ready_i |=>
               op_valid && (op.idx == $past(redo_idx_q)) && (op.kind == TrkOpComplete),
               clk_i, rst_ni)
-  `HWD_ASSERT(a_sched_redo_turns, redo_valid_q |-> (redo_turns_q != '0) &&
-              (redo_turns_q <= TurnW'(RedoTurns)), clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_redo_single, op_displace && (op.kind == TrkOpComplete) && redo_valid_q &&
+              (done_vec[redo_idx_q] || offered[redo_idx_q]) |-> op.idx == redo_idx_q,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_redo_kept, redo_valid_q && offered[redo_idx_q] && !op_ready_i |=>
+              redo_valid_q && ($past(redo_idx_q) == redo_idx_q), clk_i, rst_ni)
 
   // oldest first against a reference count of cycles
 `ifndef SYNTHESIS
