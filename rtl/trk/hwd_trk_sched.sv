@@ -71,6 +71,7 @@ module hwd_trk_sched
   logic [TrkPerBank-1:0] commit_vec;
   logic [TrkPerBank-1:0] host_wait;
   logic [TrkPerBank-1:0] arrived;
+  logic [TrkPerBank-1:0] aged;
   logic [TrkPerBank-1:0] offered;
   logic                  load_hold;
 
@@ -104,6 +105,7 @@ module hwd_trk_sched
       arrived[i] = (ctl_i[i].state == TrkCommit) ||
                    ((ctl_i[i].state == TrkIssued) && ctl_i[i].got_go &&
                     ((trk_halves_expected(rec_i[i].opcode) & ~ctl_i[i].seen) == 2'b00));
+      aged[i]    = arrived[i] && ctl_i[i].parked;
 
       // A write with a parked snoop asks for its line before its halves are
       // written, so that the fill write runs alongside the resend.
@@ -309,7 +311,9 @@ module hwd_trk_sched
 
   // Row i holds the trackers whose age started before that of tracker i. It
   // is reloaded in every cycle in which tracker i has no age, and a column is
-  // cleared while its tracker has none.
+  // cleared while its tracker has none. The age waits for the park as well as
+  // the data, so that a snoop parked on data that came in long ago cannot
+  // pass a budget that started before its acceptance.
   logic [TrkPerBank-1:0]                 older_q [TrkPerBank];
   logic [TrkPerBank-1:0][TrkPerBank-1:0] precede;
 
@@ -317,10 +321,10 @@ module hwd_trk_sched
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         older_q[i] <= '0;
-      end else if (arrived[i]) begin
-        older_q[i] <= older_q[i] & arrived;
+      end else if (aged[i]) begin
+        older_q[i] <= older_q[i] & aged;
       end else begin
-        older_q[i] <= arrived;
+        older_q[i] <= aged;
       end
     end
 
@@ -734,7 +738,7 @@ module hwd_trk_sched
     end else begin
       cycle_q <= cycle_q + 1'b1;
       for (int i = 0; i < TrkPerBank; i++) begin
-        if (!arrived[i]) begin
+        if (!aged[i]) begin
           start_q[i] <= cycle_q + 1'b1;
         end
       end
