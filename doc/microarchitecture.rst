@@ -628,10 +628,15 @@ displacement. A completion displaced in the cycle its own snoop parks, before
 the park shows in the table, goes back to its tracker and is picked again as
 urgent.
 
-A displaced completion keeps its turn until it is granted. While it holds
-the turn it is picked ahead of every other candidate, so it is offered again
-in the cycle after the grant of each urgent completion that displaces it. It
-ranks as a completion at the arbiter. A displaced replay is owed no turn.
+A displaced completion is owed 10 turns, one for each of the 9 offers that
+the loss budget below can take from it (3 snoops, 2 tag writes and 4 fill
+stalls) and one for the offer that is granted. While it is owed a turn it is
+picked ahead of every other candidate, so it is offered again in the cycle
+after the grant of each urgent completion that displaces it. It ranks as a
+completion at the arbiter, and each further displacement uses one turn.
+While the bank's snoop queue holds 8 snoops or fewer the turns do not run
+out, so the completion keeps its turn until it is granted. After its last
+turn it is an ordinary candidate. A displaced replay is owed no turn.
 
 A displaced completion is granted at most 19 cycles after the cycle in which
 it is first displaced (the first cycle in which another op is offered in its
@@ -657,16 +662,19 @@ grant, so a wait of W cycles leaves W - 1 cycles for its fill stalls and at
 most one in five of them. F = 4 is the largest count that fits, and it gives
 a wait of 19 cycles. While the
 queue holds more than 8 snoops, no completion without a parked snoop is
-granted, displaced or not, and each offer of the displaced completion goes
-to a snoop. A concurrent assertion in the arbiter checks the bound.
+granted, displaced or not, and each offer of the displaced completion that
+is owed a turn goes to a snoop. A concurrent assertion in the arbiter checks
+the bound.
 
-The turn costs the bank's completions with a parked snoop the completion's
-own grant and at most 3 snoop grants. An offer that is not granted goes to a
-snoop or is a bubble, and a bubble would have held an urgent completion as
-well. A completion is offered in place of urgent completions only when none
-is pending, so a run of urgent completions meets at most one displaced
-completion at its start, and it costs one cycle when no snoop waits in the
-bank's queue.
+The turns cost the bank's completions with a parked snoop the completion's
+own grant and at most 3 snoop grants while the queue holds 8 snoops or
+fewer. An offer that is not granted goes to a snoop or is a bubble, and a
+bubble would have held an urgent completion as well. While the queue holds
+more than 8 snoops, each turn gives a queued snoop a grant ahead of the
+urgent completions, so the turns cost them at most 10 grants. A completion is
+offered in place of urgent completions only when none is pending, so a run
+of urgent completions meets at most one displaced completion at its start,
+and it costs one cycle when no snoop waits in the bank's queue.
 
 Order of parked trackers
 ------------------------
@@ -689,10 +697,18 @@ parks after its tracker's data is in. Its age starts one cycle after its park
 and so 6 cycles after its acceptance when it meets an empty bank queue (the
 presentation path of the section on the snoop bound). It can then be served
 after a tracker whose budget started up to 6 cycles after its own, and it
-never passes a tracker whose budget started before its acceptance. A
-tracker without a parked snoop has no age, so a stream of snoops on trackers
-whose data came in long before cannot pass a younger tracker whose snoop is
+never passes a tracker whose budget started before its acceptance. A tracker
+without a parked snoop has no age, so a stream of snoops on trackers whose
+data came in long before cannot pass a younger tracker whose snoop is
 already parked.
+
+The lag costs the late snoop itself. It can be answered up to 6 cycles
+later, counted from its acceptance, than a snoop whose budget starts with
+its tracker's age, and later still when it waits in the bank's queue before
+it parks. Among budgets that start three per cycle this comes to 41 to 43
+cycles, above the limit of 40 like the three-per-cycle row of the snoop
+bound. Carrying each snoop's acceptance order from the snoop engine with
+the park would remove the lag.
 
 The ages are kept in a 64 x 64 matrix of flops. In every cycle in which a
 tracker has no age, its row is loaded with the set of trackers that have
