@@ -53,6 +53,14 @@ module hwd_trk_sched
   // commit lines that trackers without a parked snoop may hold
   localparam int unsigned PlainLines = CommitDepth / 4;
 
+  // Offers owed to a displaced completion: the 9 that the arbiter's losses
+  // can take from it (3 snoops, 2 tag writes and 4 fill stalls) and the one
+  // that is granted. While the snoop queue holds more than 8 snoops it cannot
+  // be granted, and the count caps the grants its offers hand to queued
+  // snoops ahead of urgent completions.
+  localparam int unsigned RedoTurns = 10;
+  localparam int unsigned TurnW     = $clog2(RedoTurns + 1);
+
   // ===========================================================================
   // Candidate vectors
   // ===========================================================================
@@ -374,9 +382,10 @@ module hwd_trk_sched
   trk_op_t               next_q;
   logic                  taken_q;
 
-  // displaced completion, first pick until its grant
+  // displaced completion, first pick until its grant or its last turn
   logic                  redo_valid_q;
   trk_idx_t              redo_idx_q;
+  logic [TurnW-1:0]      redo_turns_q;
   logic                  redo_pick;
 
   assign op_valid = taken_q ? next_valid_q : held_valid_q;
@@ -486,17 +495,22 @@ module hwd_trk_sched
     end
   end
 
-  // A displaced completion keeps its turn until it is granted, however often
-  // it is displaced again, because each loss at its offer costs it a further
-  // urgent grant and a fixed count of turns can run out inside the loss
-  // budget.
+  // The first displacement of a completion gives it RedoTurns turns, and each
+  // further one uses a turn. The turns end with the grant.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       redo_valid_q <= 1'b0;
       redo_idx_q   <= '0;
+      redo_turns_q <= '0;
     end else if (op_displace && (op.kind == TrkOpComplete)) begin
-      redo_valid_q <= 1'b1;
-      redo_idx_q   <= op.idx;
+      if (redo_valid_q && (redo_idx_q == op.idx)) begin
+        redo_valid_q <= (redo_turns_q != TurnW'(1));
+        redo_turns_q <= redo_turns_q - 1'b1;
+      end else begin
+        redo_valid_q <= 1'b1;
+        redo_idx_q   <= op.idx;
+        redo_turns_q <= TurnW'(RedoTurns);
+      end
     end else if (redo_valid_q && !done_vec[redo_idx_q] && !offered[redo_idx_q]) begin
       redo_valid_q <= 1'b0;
     end
@@ -720,11 +734,11 @@ module hwd_trk_sched
   `HWD_ASSERT(a_sched_redo_next, redo_pick && op_valid && op.urgent && op_ready_i |=>
               op_valid && (op.idx == $past(redo_idx_q)) && (op.kind == TrkOpComplete),
               clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_redo_turns, redo_valid_q |-> (redo_turns_q != '0) &&
+              (redo_turns_q <= TurnW'(RedoTurns)), clk_i, rst_ni)
   `HWD_ASSERT(a_sched_redo_single, op_displace && (op.kind == TrkOpComplete) && redo_valid_q &&
               (done_vec[redo_idx_q] || offered[redo_idx_q]) |-> op.idx == redo_idx_q,
               clk_i, rst_ni)
-  `HWD_ASSERT(a_sched_redo_kept, redo_valid_q && offered[redo_idx_q] && !op_ready_i |=>
-              redo_valid_q && ($past(redo_idx_q) == redo_idx_q), clk_i, rst_ni)
 
   // oldest first against a reference count of cycles
 `ifndef SYNTHESIS
