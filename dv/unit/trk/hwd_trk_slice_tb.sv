@@ -301,6 +301,15 @@ module hwd_trk_slice_tb;
   } op_trace_t;
 
   bit                         trace_op;
+
+  // stage A model of the displaced completion test
+  bit                         arb_model;
+  bit                         arb_seen_urgent;
+  int                         arb_starve;
+  int                         arb_tags_left;
+  int                         arb_snoops_used;
+  int                         arb_stalls_used;
+  longint                     arb_last_stall;
   op_trace_t                  op_trace           [         $];
   int                         displaced;
 
@@ -507,6 +516,7 @@ module hwd_trk_slice_tb;
     // consumer readiness
     req_ready = chance(req_ready_pct);
     op_ready  = !op_hold && chance(op_ready_pct);
+    if (arb_model) op_ready = arb_model_ready();
     for (int l = 0; l < NumDataLanes; l++) begin
       fill_ready[l] = chance(fill_ready_pct);
       for (int p = 0; p < NumPorts; p++) rb_ready[p][l] = chance(rb_ready_pct);
@@ -2049,6 +2059,134 @@ module hwd_trk_slice_tb;
                      what, u, at - pending, urgent, "expected pending+1"));
   endtask
 
+  // ===========================================================================
+  // Displaced completion against a run of urgent completions
+  // ===========================================================================
+
+  // The arbiter as the plan gives it, with the displaced completion's loss
+  // budget (microarchitecture, displaced completions): 3 snoop grants, 2 tag
+  // write bubbles and a fill stall at most once in five cycles. Every loss
+  // is spent at an offer of a plain completion, where it costs the most.
+  localparam int unsigned DisplaceLimit = 19;
+  localparam int unsigned ArbSnoops     = 3;
+  localparam int unsigned ArbTagWrites  = 2;
+  localparam int unsigned ArbStallGap   = 5;
+  localparam int unsigned ArbUrgent     = 14;
+
+  function automatic void arb_model_start();
+    arb_model       = 1'b1;
+    arb_seen_urgent = 1'b0;
+    arb_starve      = 0;
+    arb_tags_left   = ArbTagWrites;
+    arb_snoops_used = 0;
+    arb_stalls_used = 0;
+    arb_last_stall  = -longint'(ArbStallGap);
+  endfunction
+
+  // A plain completion offered before the first urgent one is held, which
+  // stands for the loss that lets the urgent completion displace it.
+  function automatic bit arb_model_ready();
+    if (!op_valid) return 1'b0;
+    if (op.urgent) begin
+      arb_seen_urgent = 1'b1;
+      return 1'b1;
+    end
+    if (op.kind != TrkOpComplete) return 1'b1;
+    if (!arb_seen_urgent) return 1'b0;
+    if (cycle - arb_last_stall >= longint'(ArbStallGap)) begin
+      arb_last_stall = cycle;
+      arb_stalls_used++;
+      return 1'b0;
+    end
+    if (arb_tags_left > 0) begin
+      arb_tags_left--;
+      return 1'b0;
+    end
+    if (arb_starve < ArbSnoops) begin
+      arb_starve++;
+      arb_snoops_used++;
+      return 1'b0;
+    end
+    arb_starve = 0;
+    return 1'b1;
+  endfunction
+
+  // One plain read completion is offered and held, then a run of urgent
+  // completions arrives behind it. Its wait runs from the first cycle in
+  // which another op is offered in its place to its grant.
+  task automatic test_displace_bound();
+    int     plain;
+    int     urgent[ArbUrgent];
+    longint start    = -1;
+    longint granted  = -1;
+    int     lost     = 0;
+    int     wait_cycles;
+
+    trace_op = 1'b1;
+    op_trace.delete();
+    op_log.delete();
+    rb_ready_pct = 100;
+
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, pick_addr(160), 0, 110, plain);
+    for (int k = 0; k < ArbUrgent; k++)
+      do_alloc(D2hRdOwn, 0, 1, 0, -1, 0, 0, pick_addr(161 + k), k % NumPorts, 111 + k,
+               urgent[k]);
+    wait_issued(plain);
+    for (int k = 0; k < ArbUrgent; k++) wait_issued(urgent[k]);
+    for (int k = 0; k < ArbUrgent; k++) send_go(urgent[k], MesiE);
+    for (int k = 0; k < ArbUrgent; k++) park_snoop(urgent[k], k, SnpInv);
+
+    arb_model_start();
+    finish_read(plain, MesiS);
+    wait_offered(plain, TrkOpComplete, "plain completion");
+    tick(4);
+    for (int k = 0; k < ArbUrgent; k++) begin
+      send_half(urgent[k], 0, 0);
+      send_half(urgent[k], 1, 1);
+    end
+    wait_free(plain);
+    for (int k = 0; k < ArbUrgent; k++) wait_free(urgent[k]);
+    arb_model = 1'b0;
+    wait_quiet();
+
+    // first displacement, lost offers and grant of the plain completion
+    for (int k = 1; k < op_trace.size(); k++) begin
+      op_trace_t prev = op_trace[k-1];
+      op_trace_t cur  = op_trace[k];
+      bit        was_plain = (prev.op.idx == trk_idx_t'(plain)) && !prev.taken &&
+                             (prev.op.kind == TrkOpComplete) && !prev.op.urgent;
+      if (start < 0 && was_plain && cur.cycle == prev.cycle + 1 &&
+          cur.op.idx != trk_idx_t'(plain))
+        start = cur.cycle;
+      if (start >= 0 && cur.op.idx == trk_idx_t'(plain) && cur.op.kind == TrkOpComplete) begin
+        if (cur.taken) begin
+          granted = cur.cycle;
+          break;
+        end
+        lost++;
+      end
+    end
+    trace_op = 1'b0;
+
+    if (start < 0 || granted < 0) begin
+      fail($sformatf("plain completion of tracker %0d was not displaced and granted", plain));
+      return;
+    end
+    wait_cycles = int'(granted - start);
+    $display("displace_bound: granted %0d cycles after its displacement, %0d offers lost %s",
+             wait_cycles, lost,
+             $sformatf("(%0d snoops, %0d tag writes, %0d fill stalls), limit %0d",
+                       arb_snoops_used, ArbTagWrites - arb_tags_left, arb_stalls_used,
+                       DisplaceLimit));
+    if (arb_snoops_used != ArbSnoops || arb_tags_left != 0)
+      fail("the run of urgent completions ended before the loss budget was spent");
+    if (ops_of(plain, TrkOpComplete) != 1)
+      fail($sformatf("plain completion granted %0d times", ops_of(plain, TrkOpComplete)));
+    if (wait_cycles > DisplaceLimit)
+      fail($sformatf("displaced completion granted %0d cycles after its displacement, limit %0d",
+                     wait_cycles, DisplaceLimit));
+  endtask
+
   task automatic test_op_displace();
     int         h;
     int         r;
@@ -2985,6 +3123,7 @@ module hwd_trk_slice_tb;
       "resend16":     test_resend16();
       "resend_raise": test_resend_raise();
       "op_displace":  test_op_displace();
+      "displace_bound": test_displace_bound();
       "own_read":     test_own_read();
       "park_status":  test_park_status();
       "write_go_i":   test_write_go_i();
