@@ -624,6 +624,272 @@
   endtask
 
   // ===========================================================================
+  // Plain completion displaced by a run of urgent completions
+  // ===========================================================================
+
+  localparam int DispBank   = 1;
+  localparam int DispUrgent = 16;
+  localparam int DispIdle   = 6;
+  localparam int DispRounds = 12;
+
+  // A displaced completion is granted within 19 cycles of its first
+  // displacement while its bank's snoop queue holds 8 snoops or fewer
+  // (microarchitecture, displaced completions).
+  localparam int DispLimit = 19;
+
+  // The bound is stated at the tracker op handshake of the bank, so the
+  // monitor watches that handshake inside the block.
+  bit     disp_watch;
+  bit     disp_open_q;
+  int     disp_open_idx;
+  bit     disp_waiting;
+  int     disp_idx;
+  longint disp_start;
+  bit     disp_backlog;
+  int     disp_lost;
+  int     disp_count;
+  int     disp_void;
+  int     disp_worst;
+  int     disp_worst_lost;
+  int     disp_relost;
+
+  always @(posedge clk) begin
+    if (disp_watch) begin
+      automatic logic    valid   = u_dut.g_bank[DispBank].u_trk.op_valid_o;
+      automatic logic    ready   = u_dut.g_bank[DispBank].u_trk.op_ready_i;
+      automatic trk_op_t op      = u_dut.g_bank[DispBank].u_trk.op_o;
+      automatic logic    backlog = u_dut.snp_backlog[DispBank];
+      if (disp_waiting) begin
+        disp_backlog |= backlog;
+        if (valid && int'(op.idx) == disp_idx) begin
+          if (ready) begin
+            automatic int waited = int'(cycle - disp_start);
+            disp_waiting = 1'b0;
+            if (disp_backlog) begin
+              disp_void++;
+            end else begin
+              disp_count++;
+              if (disp_lost > 0) disp_relost++;
+              if (waited > disp_worst) begin
+                disp_worst      = waited;
+                disp_worst_lost = disp_lost;
+              end
+              check(waited <= DispLimit,
+                    $sformatf("%s %0d granted %0d cycles after its displacement, limit %0d",
+                              "completion of tracker", disp_idx, waited, DispLimit));
+            end
+          end else begin
+            disp_lost++;
+          end
+        end
+      end else if (disp_open_q && !(valid && int'(op.idx) == disp_open_idx)) begin
+        disp_waiting = 1'b1;
+        disp_idx     = disp_open_idx;
+        disp_start   = cycle;
+        disp_backlog = backlog;
+        disp_lost    = 0;
+      end
+      disp_open_q   = valid && !ready && (op.kind == TrkOpComplete) && !op.urgent;
+      disp_open_idx = int'(op.idx);
+    end
+  end
+
+  // Writes with parked snoops finish one per cycle and become urgent
+  // completions, a read miss of the same bank finishes around the start of
+  // the run, and snoops to idle lines wait in the bank's queue, so the read's
+  // plain completion loses offers to snoops and is displaced. The read's
+  // halves and the idle snoops move through the run from round to round.
+  task automatic disp_round(int round);
+    longint      line[DispUrgent];
+    int          cqid[DispUrgent];
+    h2d_req_op_e op[DispUrgent];
+    longint      idle[DispIdle];
+    h2d_req_op_e idle_op[DispIdle];
+    longint      plain_line = set_line(DispBank, 140, round);
+    int          plain;
+    int          plain_at   = 2 * (round % 6) - 2;
+    int          idle_at    = plain_at + (round / 6) * 2 - 1;
+    string       what       = $sformatf("round %0d, read halves at %0d, idle snoops from %0d",
+                                        round, plain_at, idle_at);
+
+    for (int i = 0; i < DispUrgent; i++) begin
+      line[i] = set_line(DispBank, 80 + i, round);
+      op[i]   = h2d_req_op_e'((i + round + seed) % 3);
+      u_host.hold(line[i], 1'b1);
+      write(i % NumPorts, mk(i % 16, line[i] * LineBytes + 8 * (1 + i % 6), 0, 3), 1'b0);
+    end
+    for (int j = 0; j < DispIdle; j++) begin
+      idle[j]    = set_line(DispBank, 160 + j, round);
+      idle_op[j] = h2d_req_op_e'((j + round) % 3);
+    end
+    u_host.hold(plain_line, 1'b1);
+    read(round % NumPorts, mk(15, plain_line * LineBytes));
+    for (int i = 0; i < DispUrgent; i++) begin
+      wait_head(line[i], cqid[i]);
+      check(u_host.jobs[cqid[i]].op == D2hRdOwn,
+            $sformatf("%s: partial write to line 0x%0h did not send RdOwn", what, line[i]));
+      u_host.script_grant(cqid[i], (i % 2) ? MesiM : MesiE);
+      u_host.script_go(cqid[i]);
+    end
+    wait_head(plain_line, plain);
+    u_host.script_grant(plain, MesiS);
+    u_host.script_go(plain);
+    clocks(10);
+    for (int i = 0; i < DispUrgent; i++) u_host.script_half(cqid[i], 0);
+    clocks(30);
+    for (int i = 0; i < DispUrgent; i++) u_host.script_snoop(line[i], op[i]);
+    clocks(60);
+    for (int i = 0; i < DispUrgent; i++)
+      check(!race_answered(line[i]), $sformatf("%s: snoop to line 0x%0h answered early", what,
+                                                line[i]));
+
+    // last halves one per cycle, with the read and the idle snoops among them
+    for (int t = -4; t < DispUrgent + 2 * DispIdle; t++) begin
+      if (t >= 0 && t < DispUrgent) u_host.script_half(cqid[t], 1);
+      if (t == plain_at) begin
+        u_host.script_half(plain, 0);
+        u_host.script_half(plain, 1);
+      end
+      if (t >= idle_at && t < idle_at + 2 * DispIdle && (t - idle_at) % 2 == 0)
+        u_host.script_snoop(idle[(t - idle_at) / 2], idle_op[(t - idle_at) / 2]);
+      clocks(1);
+    end
+    for (int i = 0; i < DispUrgent; i++) race_wait_snoop(line[i], what);
+    for (int j = 0; j < DispIdle; j++) begin
+      race_wait_snoop(idle[j], what);
+      race_expect_rsp(idle[j], snoop_expect(idle_op[j], MesiI), what);
+    end
+    for (int i = 0; i < DispUrgent; i++) void'(wait_check_snoop(line[i], op[i], MesiM, 1'b1, what));
+
+    for (int i = 0; i < DispUrgent; i++) u_host.hold(line[i], 1'b0);
+    u_host.hold(plain_line, 1'b0);
+    wait_idle();
+    check(race_errors() == 0, $sformatf("%s: a request completed with an error", what));
+    for (int i = 0; i < DispUrgent; i++) race_host_copy(line[i], what);
+  endtask
+
+  task automatic test_wait_displaced();
+    wait_init();
+    all_ports_quiet();
+    wait_worst      = 0;
+    disp_count      = 0;
+    disp_void       = 0;
+    disp_worst      = 0;
+    disp_worst_lost = 0;
+    disp_relost     = 0;
+    disp_open_q     = 1'b0;
+    disp_waiting    = 1'b0;
+    disp_watch      = 1'b1;
+    for (int r = 0; r < DispRounds; r++) disp_round(r);
+    disp_watch = 1'b0;
+    $display("%s: %0d displaced completions measured (%0d lost an offer again), %0d %s",
+             "wait_displaced", disp_count, disp_relost, disp_void,
+             "left out for a snoop backlog");
+    $display("wait_displaced: worst %0d cycles from displacement to grant (%0d offers lost), %s",
+             disp_worst, disp_worst_lost, $sformatf("limit %0d", DispLimit));
+    check(disp_count > 0, "wait_displaced: no plain completion was displaced and measured");
+    check(disp_relost > 0, "wait_displaced: no displaced completion lost a later offer");
+  endtask
+
+  // ===========================================================================
+  // Parked snoops ordered by their budgets
+  // ===========================================================================
+
+  localparam int AgeBank   = 0;
+  localparam int AgeSet0   = 20;
+  localparam int AgeLines  = NumSnpSlots;
+  localparam int AgeRounds = 4;
+
+  // first tracker of each round, and the cycles between the last data of
+  // the others and its last half
+  localparam int AgeFirst[AgeRounds] = '{0, 13, 31, 6};
+  localparam int AgeGap[AgeRounds]   = '{1, 1, 4, 2};
+
+  // Every tracker holds its GO and first half. One of them (the first) has
+  // its snoop parked before its last half, while the others get their last
+  // halves two per cycle just before it and have their snoops accepted one
+  // per cycle after it, so their data is in and the plain completions hold
+  // the commit lines while the first tracker's budget runs.
+  task automatic age_round(int round, output longint first_latency);
+    longint      line[AgeLines];
+    int          cqid[AgeLines];
+    h2d_req_op_e op[AgeLines];
+    int          first = AgeFirst[round];
+    int          others[$];
+    string       what  = $sformatf("round %0d, first tracker on line %0d, gap %0d", round, first,
+                                   AgeGap[round]);
+
+    for (int i = 0; i < AgeLines; i++) begin
+      line[i] = set_line(AgeBank, AgeSet0 + i, round);
+      op[i]   = h2d_req_op_e'((i + round + seed) % 3);
+      u_host.hold(line[i], 1'b1);
+      write((i + round) % NumPorts, mk(i % 16, line[i] * LineBytes + 8 * (1 + i % 6), 0, 3),
+            1'b0);
+      if (i != first) others.push_back(i);
+    end
+    for (int i = 0; i < AgeLines; i++) begin
+      wait_head(line[i], cqid[i]);
+      check(u_host.jobs[cqid[i]].op == D2hRdOwn,
+            $sformatf("%s: partial write to line 0x%0h did not send RdOwn", what, line[i]));
+      u_host.script_grant(cqid[i], (i % 2) ? MesiM : MesiE);
+      u_host.script_go(cqid[i]);
+    end
+    clocks(10);
+    for (int i = 0; i < AgeLines; i++) u_host.script_half(cqid[i], 0);
+    clocks(30);
+    u_host.script_snoop(line[first], op[first]);
+    clocks(40);
+    check(!race_answered(line[first]), $sformatf("%s: first snoop answered early", what));
+
+    // the others' data, the first tracker's last half, then the snoops in
+    // the reverse order of the data
+    for (int k = 0; k < others.size(); k += 2) begin
+      u_host.script_half(cqid[others[k]], 1);
+      if (k + 1 < others.size()) u_host.script_half(cqid[others[k+1]], 1);
+      clocks(1);
+    end
+    clocks(AgeGap[round] - 1);
+    u_host.script_half(cqid[first], 1);
+    clocks(1);
+    for (int k = others.size() - 1; k >= 0; k--) begin
+      u_host.script_snoop(line[others[k]], op[others[k]]);
+      clocks(1);
+    end
+    for (int i = 0; i < AgeLines; i++) race_wait_snoop(line[i], what);
+
+    first_latency = wait_check_snoop(line[first], op[first], MesiM, 1'b1, what);
+    foreach (others[k]) void'(wait_check_snoop(line[others[k]], op[others[k]], MesiM, 1'b0, what));
+    $display("park_age: %s, first snoop %0d cycles after its last half", what, first_latency);
+
+    for (int i = 0; i < AgeLines; i++) u_host.hold(line[i], 1'b0);
+    wait_idle();
+    check(race_errors() == 0, $sformatf("%s: a write completed with SLVERR", what));
+    for (int i = 0; i < AgeLines; i++) begin
+      race_host_copy(line[i], what);
+      read((i + 1) % NumPorts, mk(i % 16, line[i] * LineBytes));
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_wait_park_age();
+    longint first_worst = 0;
+    longint latency;
+    wait_init();
+    all_ports_quiet();
+    wait_worst        = 0;
+    wait_worst_accept = 0;
+    wait_worst_fwd    = 0;
+    for (int r = 0; r < AgeRounds; r++) begin
+      age_round(r, latency);
+      if (latency > first_worst) first_worst = latency;
+    end
+    $display("park_age: worst first snoop %0d cycles after its last half, limit %0d", first_worst,
+             WaitRspLimit);
+    $display("park_age: worst %0d cycles after the budget start (%s), %0d after acceptance",
+             wait_worst, wait_worst_what, wait_worst_accept);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -631,7 +897,10 @@
   `HWD_TEST("wait_park_groups", test_wait_park_groups())
   `HWD_TEST("wait_lane_position", test_wait_lane_position())
   `HWD_TEST("wait_replay_stream", test_wait_replay_stream())
+  `HWD_TEST("wait_displaced", test_wait_displaced())
+  `HWD_TEST("wait_park_age", test_wait_park_age())
 
   localparam string WaitTestNames = {
-    " wait_park_pairs wait_park_groups wait_lane_position wait_replay_stream "
+    " wait_park_pairs wait_park_groups wait_lane_position wait_replay_stream wait_displaced ",
+    "wait_park_age "
   };
