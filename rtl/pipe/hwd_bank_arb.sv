@@ -235,10 +235,8 @@ module hwd_bank_arb
       if (starve_q != StarveW'(StarveSlots)) begin
         starve_d = starve_q + 1'b1;
       end
-    end else if (trk_op_valid_i && trk_op_i.urgent) begin
-      // A completion displaced by urgent ones keeps its count.
-      starve_d = starve_q;
-    end else if (!trk_complete) begin
+    end else if (!trk_complete && !trk_urgent) begin
+      // An urgent offer keeps the count of the completion it displaced.
       starve_d = '0;
     end
   end
@@ -314,8 +312,11 @@ module hwd_bank_arb
   `HWD_ASSERT_STABLE(a_flush_stable, flush_valid_i, flush_ready_o, flush_set_i, clk_i, rst_ni)
 
   // A displaced completion is granted within DisplaceBound cycles of its
-  // displacement while the snoop queue holds no backlog.
-  localparam int unsigned DisplaceBound = 16;
+  // first displacement while the snoop queue holds no backlog. The bound
+  // takes 3 snoops, 2 tag write bubbles and a fill stall in five cycles, each
+  // at one of its own offers and each followed by an urgent grant.
+`ifndef SYNTHESIS
+  localparam int unsigned DisplaceBound = 19;
   localparam int unsigned DisplaceW     = $clog2(DisplaceBound + 2);
 
   logic                 offer_open_q;
@@ -362,5 +363,6 @@ module hwd_bank_arb
 
   `HWD_ASSERT(a_displaced_granted, disp_valid_q && disp_clean_q && !snp_backlog_i &&
               (disp_age_q >= DisplaceW'(DisplaceBound)) |-> disp_grant, clk_i, rst_ni)
+`endif
 
 endmodule

@@ -53,8 +53,12 @@ module hwd_trk_sched
   // commit lines that trackers without a parked snoop may hold
   localparam int unsigned PlainLines = CommitDepth / 4;
 
-  // priority offers owed to a displaced completion
-  localparam int unsigned RedoTurns = 6;
+  // Offers owed to a displaced completion: the 9 that the arbiter's losses
+  // can take from it (3 snoops, 2 tag writes and 4 fill stalls) and the one
+  // that is granted. While the snoop queue holds more than 8 snoops it cannot
+  // be granted, and the count caps the grants its offers hand to queued
+  // snoops ahead of urgent completions.
+  localparam int unsigned RedoTurns = 10;
   localparam int unsigned TurnW     = $clog2(RedoTurns + 1);
 
   // ===========================================================================
@@ -75,6 +79,7 @@ module hwd_trk_sched
   logic [TrkPerBank-1:0] commit_vec;
   logic [TrkPerBank-1:0] host_wait;
   logic [TrkPerBank-1:0] arrived;
+  logic [TrkPerBank-1:0] aged;
   logic [TrkPerBank-1:0] offered;
   logic                  load_hold;
 
@@ -108,6 +113,7 @@ module hwd_trk_sched
       arrived[i] = (ctl_i[i].state == TrkCommit) ||
                    ((ctl_i[i].state == TrkIssued) && ctl_i[i].got_go &&
                     ((trk_halves_expected(rec_i[i].opcode) & ~ctl_i[i].seen) == 2'b00));
+      aged[i]    = arrived[i] && ctl_i[i].parked;
 
       // A write with a parked snoop asks for its line before its halves are
       // written, so that the fill write runs alongside the resend.
@@ -313,7 +319,9 @@ module hwd_trk_sched
 
   // Row i holds the trackers whose age started before that of tracker i. It
   // is reloaded in every cycle in which tracker i has no age, and a column is
-  // cleared while its tracker has none.
+  // cleared while its tracker has none. The age waits for the park as well as
+  // the data, so that a snoop parked on data that came in long ago cannot
+  // pass a budget that started before its acceptance.
   logic [TrkPerBank-1:0]                 older_q [TrkPerBank];
   logic [TrkPerBank-1:0][TrkPerBank-1:0] precede;
 
@@ -321,10 +329,10 @@ module hwd_trk_sched
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         older_q[i] <= '0;
-      end else if (arrived[i]) begin
-        older_q[i] <= older_q[i] & arrived;
+      end else if (aged[i]) begin
+        older_q[i] <= older_q[i] & aged;
       end else begin
-        older_q[i] <= arrived;
+        older_q[i] <= aged;
       end
     end
 
@@ -374,7 +382,7 @@ module hwd_trk_sched
   trk_op_t               next_q;
   logic                  taken_q;
 
-  // displaced completion still owed a turn
+  // displaced completion, first pick until its grant or its last turn
   logic                  redo_valid_q;
   trk_idx_t              redo_idx_q;
   logic [TurnW-1:0]      redo_turns_q;
@@ -418,7 +426,7 @@ module hwd_trk_sched
   );
 
   // A displacement always loads an urgent completion. Otherwise a displaced
-  // completion owed a turn goes first.
+  // completion goes first.
   always_comb begin
     op_pick_valid  = rr_pick_valid;
     op_pick_idx    = rr_pick_idx;
@@ -487,8 +495,8 @@ module hwd_trk_sched
     end
   end
 
-  // The first displacement of a completion makes it owed RedoTurns turns,
-  // and each further one uses a turn. The debt ends with the grant.
+  // The first displacement of a completion gives it RedoTurns turns, and each
+  // further one uses a turn. The turns end with the grant.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       redo_valid_q <= 1'b0;
@@ -692,7 +700,8 @@ module hwd_trk_sched
     `HWD_ASSERT(a_sched_resend_owner, cb_busy_q[c] |->
                 rec_i[cb_trk_q[c]].write && trk_held_q[cb_trk_q[c]] &&
                 (trk_line_q[cb_trk_q[c]] == commit_idx_t'(c)) &&
-                (ctl_i[cb_trk_q[c]].state inside {TrkIssued, TrkCommit, TrkComplete}), clk_i, rst_ni)
+                (ctl_i[cb_trk_q[c]].state inside {TrkIssued, TrkCommit, TrkComplete}),
+                clk_i, rst_ni)
     `HWD_ASSERT(a_sched_loaded_busy, cb_loaded_q[c] |-> cb_busy_q[c], clk_i, rst_ni)
   end
   for (genvar i = 0; i < TrkPerBank; i++) begin : g_held_assert
@@ -727,8 +736,12 @@ module hwd_trk_sched
               clk_i, rst_ni)
   `HWD_ASSERT(a_sched_redo_turns, redo_valid_q |-> (redo_turns_q != '0) &&
               (redo_turns_q <= TurnW'(RedoTurns)), clk_i, rst_ni)
+  `HWD_ASSERT(a_sched_redo_single, op_displace && (op.kind == TrkOpComplete) && redo_valid_q &&
+              (done_vec[redo_idx_q] || offered[redo_idx_q]) |-> op.idx == redo_idx_q,
+              clk_i, rst_ni)
 
   // oldest first against a reference count of cycles
+`ifndef SYNTHESIS
   logic [31:0]                  cycle_q;
   logic [TrkPerBank-1:0][31:0]  start_q;
 
@@ -739,7 +752,7 @@ module hwd_trk_sched
     end else begin
       cycle_q <= cycle_q + 1'b1;
       for (int i = 0; i < TrkPerBank; i++) begin
-        if (!arrived[i]) begin
+        if (!aged[i]) begin
           start_q[i] <= cycle_q + 1'b1;
         end
       end
@@ -763,6 +776,8 @@ module hwd_trk_sched
               urgent_pick_valid && first_by_start(urgent_vec, urgent_pick_idx), clk_i, rst_ni)
   `HWD_ASSERT(a_sched_resend_oldest, rs_pick_urgent |->
               rs_old_valid && first_by_start(rs_parked, rs_old_idx), clk_i, rst_ni)
+`endif
+
   `HWD_ASSERT(a_sched_early_line, |resend_valid_o && (ctl_i[rs_trk_q].state == TrkIssued) |->
               ctl_i[rs_trk_q].parked && arrived[rs_trk_q] && !ctl_i[rs_trk_q].go_err,
               clk_i, rst_ni)
