@@ -44,3 +44,7 @@ export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.55
 export SKIP_LAST_GASP      = 1
+
+# Hold is repaired before routing, so a margin keeps the routed fast corner
+# clear of the few picoseconds that routing parasitics add.
+export HOLD_SLACK_MARGIN   = 20
