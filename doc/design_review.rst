@@ -26,8 +26,12 @@ waits was reviewed in the same way, and its findings are rows N13 to N18.
 Two later changes were reviewed together in the same way: the split tracker
 op stage with parked trackers served oldest first and turns for displaced
 completions, and the bounded host half hold of write replays with the bounded
-host half wait in the fill queue. Their findings are rows N19 to N25, and
-five of them are still open.
+host half wait in the fill queue. Their findings are rows N19 to N25. Two
+further changes were then reviewed together in the same way, each from the
+requirements and its changed plan only: parked tracker ages that start with
+the park and a capped turn for displaced completions, and a copy of the host
+half array per H2D Data lane with paired fill stalls. Their findings are rows
+P1 to P9.
 
 2. Findings
 ===========
@@ -384,9 +388,12 @@ unless named as unit tests, and models are those of ``make model``.
        completion then waits as an ordinary candidate behind the rest of the
        urgent run, about 30 cycles against the stated 16.
      - Missed bound
-     - Open. The turn is to be kept until the completion is granted and the
-       bound restated at about 20 cycles. Listed in the known issues.
-     - none (found by reading)
+     - A displaced completion is owed ten turns, which the loss budget
+       cannot use up, and the bound is restated from that budget as 19
+       cycles and asserted (``a_displaced_granted``). Keeping the turn until
+       the grant was dropped after P2.
+     - unit test ``displace_bound`` (16 cycles, 8 offers lost);
+       ``wait_displaced`` does not reach the case (known issue)
    * - N20
      - Parked trackers are served in the order of their last GO or half, not
        of the start of their snoop's budget. Snoops accepted one per cycle on
@@ -394,9 +401,10 @@ unless named as unit tests, and models are those of ``make model``.
        the commit lines, pass a younger tracker whose budget has started, and
        its snoop is answered about 46 cycles after that start.
      - Missed bound
-     - Open. A tracker's age is to start when it holds both its last GO or
-       half and a parked snoop. Listed in the known issues.
-     - none (found by reading)
+     - A tracker's age starts when it holds both its last GO or half and a
+       parked snoop. A snoop that parks after the data lags its budget, see
+       P1.
+     - ``wait_park_age`` (29 cycles)
    * - N21
      - A parked write asks for its resend before its halves are written, so
        with a backed-up fill lane its completion could read the host half
@@ -411,7 +419,8 @@ unless named as unit tests, and models are those of ``make model``.
        fill stalls in a 40-cycle wait, where one stall in five cycles gives
        eight, so the worst case is 41 to 42 cycles.
      - Missed bound
-     - Open. Listed in the known issues.
+     - Open. With fill stalls paired at most once in 12 cycles the figure is
+       41 cycles. Listed in the known issues.
      - ``wait_park_groups`` (measures 34 with three per cycle)
    * - N23
      - An H2D Data lane is one FIFO for all four banks. While one bank takes
@@ -419,10 +428,10 @@ unless named as unit tests, and models are those of ``make model``.
        two cycles and holds back the halves of other banks, so a snoop parked
        in another bank is answered past 40 cycles.
      - Missed bound
-     - Open. Per-bank lanes or a second write port of the host half array
-       would remove it. The plan states the behaviour, and it is listed in
-       the known issues.
-     - ``wait_lane_position`` (fails, known issue)
+     - Each lane writes its own copy of the host half array, and a per
+       tracker and half select picks the copy at the completion, so a write
+       half waits at most 1 cycle and only on lane 0.
+     - ``wait_lane_position`` (29 cycles)
    * - N24
      - The host half bound started at the head of a lane, although a half can
        first wait behind three others, and the snoop budget counted the fill
@@ -437,8 +446,76 @@ unless named as unit tests, and models are those of ``make model``.
        want the same macro, so the snoop budget's one fill stall in five
        cycles does not hold.
      - Missed bound
-     - Open. The plan states the behaviour, and it is listed in the known
+     - Fill stalls come as a pair of bubbles, at most one pair in any 12
+       cycles, and a read half's wait at the head of its lane is bounded
+       (F2, 23 cycles). Both are asserted. The longer read half wait is
+       found in P4 and P5.
+     - ``wait_fill_macro`` (2 stalls in 12 cycles, snoop 15 cycles)
+   * - P1
+     - A snoop accepted after its tracker's data is in starts the tracker's
+       age only at its park, about 6 cycles later, so it can be served after
+       younger budgets. With budgets starting three per cycle it is answered
+       41 cycles after acceptance, 43 with the start-up cost X.
+     - Missed bound
+     - Open. The plan states the lag. Carrying the acceptance order from the
+       snoop engine with the park would remove it. Listed in the known
        issues.
+     - none (found by reading)
+   * - P2
+     - A displaced completion that keeps its turn until granted gives every
+       other grant to queued snoops while more than 8 wait, so the youngest
+       parked snoop is answered 43 cycles after its budget start.
+     - Missed bound
+     - The turn is capped at ten, which bounds what the displaced completion
+       hands to queued snoops. About 34 cycles by estimate, not simulated.
+     - none (found by reading)
+   * - P3
+     - The plan still states 42 cycles for budgets starting three per cycle.
+     - Missed bound
+     - Same as N22.
+     - ``wait_park_groups``
+   * - P4
+     - With fill stalls spaced 12 cycles apart, read halves queued on one
+       busy macro drain at one or two per pair, so a snoop parked on an
+       ownership read behind three of them is answered about 49 cycles after
+       its budget start.
+     - Missed bound
+     - Open. The plan states the limitation. Listed in the known issues.
+     - none (found by reading)
+   * - P5
+     - The same drain holds the shared lane head, so a half of another bank
+       behind read halves of a busy macro waits about 12 cycles per half
+       ahead of it, and a snoop parked in that bank is answered about 57
+       cycles after acceptance. The lane rate under such hits falls below
+       the streaming figure.
+     - Missed bound
+     - Open. The plan gives the drain rate. Listed in the known issues.
+     - none (found by reading); ``uc4_stream`` and ``fill_stall_hits`` pass
+   * - P6
+     - The lane select was described as set by a lane 1 write and cleared by
+       a load, so a reused tracker index would read a stale lane 1 half.
+     - Data corruption (claimed)
+     - Not a fault. The select is written on every half write. The plan text
+       is corrected, and an assertion checks the merged host line against
+       the halves last written.
+     - the assertion, in every test
+   * - P7
+     - The fill plan states 41 cycles for budgets starting three per cycle.
+     - Missed bound
+     - Same as N22.
+     - ``wait_park_groups``
+   * - P8
+     - The parked snoop table counted too few fill stalls for one and two
+       budgets per cycle.
+     - Plan wording
+     - The table reads 20 and 36 cycles.
+     - ``wait_park_pairs`` (29 cycles)
+   * - P9
+     - The drain of a queue of 8 snoops ignores completions with a parked
+       snoop, which rank above queued snoops, so a queued snoop is answered
+       42 cycles after acceptance against the stated 26.
+     - Missed bound
+     - Open. Listed in the known issues.
      - none (found by reading)
 
 3. Protocol models

@@ -454,15 +454,15 @@ tells them from tracker CQIDs by the top bit. A tracker CQID is the bank
 number above the tracker index, so in the small build trackers use CQIDs 0
 to 15.
 
-In the small build every tag, state, data, host half and port buffer array
-holds at most 4,096 bits and is built from flops by its wrapper. Only the
-two H2D Data lanes keep their 64-row register file macros, which the lane
-uses for any depth up to 64.
+In the small build every array holds at most 4,096 bits and is built from
+flops by its wrapper, so the small build has no macros. An H2D Data lane of
+16 halves or fewer keeps its halves in flops, and a port holds at most as
+many write bursts as its write buffer has lines.
 
-Tests that fill sets, ways, trackers, snoop slots or buffers by count were
-written for the product sizes, and several of them name set numbers above 3,
-so only the tests that do not depend on a count are expected to pass in the
-small build.
+The tests take their counts from the package, and tests that name sets above
+the small count wrap them onto real sets with distinct tags. The tests that
+are meaningful in the small build are listed in their own test list, with the
+reason for each one left out.
 
 Internal Boundaries
 ===================

@@ -9,7 +9,8 @@ build="${1:-build/test}"
 shift $(( $# > 0 ? 1 : 0 ))
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 export HWD_ROOT="${HWD_ROOT:-$root}"
-list="$root/dv/tests/tests.txt"
+# HWD_TEST_LIST names another test list (for example the small size list).
+list="${HWD_TEST_LIST:-$root/dv/tests/tests.txt}"
 known="$root/dv/tests/known_issues.txt"
 jobs="${HWD_TEST_JOBS:-$(nproc 2>/dev/null || echo 2)}"
 [ "$jobs" -ge 1 ] 2>/dev/null || jobs=1
