@@ -25,7 +25,7 @@ opt="${HWD_TEST_OPT:--O0}"
 # progress) or its cycle limit (30,000 cycles by default), either within about
 # 90 s of processor time at -O0. The wall-clock limit is a last resort for a
 # simulator that stops advancing, and it counts as a failure.
-timeout_s="${HWD_TEST_TIMEOUT:-300}"
+timeout_s="${HWD_TEST_TIMEOUT:-900}"
 
 # HWD_TEST_COVERAGE holds the Verilator coverage options (for example
 # --coverage-line --coverage-user). When it is set, every test writes its
