@@ -36,14 +36,19 @@ clock on ASAP7.
   (A, T1, T2, D1, D2), 16-way tags and MESI state with the chain pointer in
   ASAP7 macros, tree pseudo-LRU, snoops ahead of device requests.
 - 256 device request trackers with same-line chains, GO and data halves
-  matched in any order on two data lanes, a host half array per bank so that
-  every write completion writes a whole line (a chained write that replays
-  on an owned line loads the line there first, held back by host halves for
-  at most 16 cycles), and 16 commit lines per bank, of which trackers
-  without a parked snoop hold at most four.
+  matched in any order on two data lanes, a host half array per bank with a
+  copy for each data lane so that every write completion writes a whole
+  line (a chained write that replays on an owned line loads the line there
+  first, held back by host halves for at most 16 cycles), and 16 commit
+  lines per bank, of which trackers without a parked snoop hold at most
+  four.
+- Fill writes that wait for a busy data macro take pipeline bubbles in
+  pairs, at most one pair in any 12 cycles.
 - A tracker op stage of two always-loading registers, so the bank grant
-  reaches no load enable, with trackers that have a parked snoop served
-  oldest first.
+  reaches no load enable. Trackers that have a parked snoop are served
+  oldest first, by the cycle in which they hold both their last GO or half
+  and the snoop, and a completion displaced by an urgent one is owed ten
+  turns.
 - 32 snoop slots, each with its own data line. A snoop to a line whose
   tracker owns it parks at presentation and is answered by that tracker's
   completion in the same pipeline pass.
@@ -60,7 +65,7 @@ clock on ASAP7.
   (credits, AXI and APB handshakes), on in every test.
 - A small size configuration of the same RTL (the define `HWD_SMALL`: 4
   sets, 4 ways, 4 trackers per bank, 4 snoop slots, 4 victim entries, 8
-  buffer lines per port), with the product sizes as the default.
+  buffer lines per port, no macros), with the product sizes as the default.
 
 The interface is specified in `doc/interface.rst`, the internals in
 `doc/microarchitecture.rst`, the test plan in `doc/test_plan.rst`, and the
@@ -77,11 +82,13 @@ synthesis the OpenROAD flow scripts with the ASAP7 platform (`$FLOW_HOME`).
 | `make lint` | Verilator `-Wall` and slang on the whole design; waivers with reasons are in `lint/verilator.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop or a conflicting driver |
 | `make test` | builds the top-level testbench with Verilator line and cover point instrumentation and the unit testbenches, and runs every test on its fixed seed; tests listed as known issues are reported and do not fail the run |
-| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the link credit counters and the tracker index pickers against reference models, and a bounded check of the bank queue's retry room, in `dv/formal` |
+| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the link credit counters, the tracker index pickers, the snoop engine, the tracker slice and the victim buffer, and bounded checks of the bank queue's retry room and the port's per-ID order, in `dv/formal` |
 | `make mutants` | plants each mutant of `dv/mutants/mutants.tsv` (deliberate test bugs) in a copy of the RTL and runs the test named for it; fails on a survivor that is neither waived nor proved equivalent |
 | `make coverage` | line, branch and cover point coverage of the RTL by every top-level test, read from the data of `make test` (or run anew); fails below 90% of line or branch points or on a cover point never hit (outside CI, see known issues) |
 | `make model` | the two rumur protocol models (outside CI) |
 | `make synth` | ASAP7 synthesis of every unit copy side by side (`HWD_SYNTH_JOBS`, default 3), the top with the units as black boxes, and slow-corner timing of the whole design as one netlist (outside CI); `make synth DESIGN_NAME=<unit>` does one unit |
+| `make pnr` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraints.sdc`, one copy of each unit at the small size, both corners, and a report of cells, routing, DRC and setup and hold slack per corner that fails on a missing report (outside CI) |
+| `make gls` | gate-level checks of the small size netlists: each unit started from X in Icarus must leave reset with every control output known, and the top-level testbench runs with single-instance units replaced by their netlists (outside CI) |
 
 The test command that CI runs is `make lint elab formal test mutants` (through `.ci/run`).
 
@@ -118,17 +125,27 @@ RTL. Targets are those of the requirements.
 | Protocol models, states explored without error (model files unchanged since they were last run) | no error | 1,629,711, 866,677, 916,852 and 385,566 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
 | `make test` wall time, 8 cores | 10 minutes | 450 s (top-level and unit suites in parallel, 137 tests, with the line and cover point instrumentation) | `make test` through `.ci/run` |
 
-`make formal` runs ten checks. It proves, in prove mode with abc pdr, that
+`make formal` runs sixteen checks. It proves, in prove mode with abc pdr, that
 the FIFO matches a reference queue (depths 3 and 4), that the round-robin
 arbiter grants one requester at a time and a held request within three
 grants to others, that the link credit counters match reference counts and
 lose no returned credit (transmit widths 8 and 3, receive depths 16 and 3,
-with a credit usable from the cycle after its return), and that the tracker
-index pickers match a bit scan (widths 64 and 8). It also checks the bank
-queue's promise that a refusal always finds a retry slot, as a bounded check
-of depth 12, because neither k-induction nor abc pdr closes it. The ten take
-about 100 s. One wrong line planted in a copy of each block made its
-check fail.
+with a credit usable from the cycle after its return), that the tracker
+index pickers match a bit scan (widths 64 and 8), and that the victim buffer
+loses and duplicates no entry (small size). By k-induction at depth 4 it
+proves, at the small size, that the snoop engine answers every accepted
+snoop exactly once, that it sends a response within 5 cycles of the snoop's
+result while D2H Response is ready, that a tracker is completed exactly once
+per allocation, and that no two live trackers own one line and a chained
+tracker waits for every tracker ahead of it on the line. Two checks are
+bounded, because neither k-induction nor abc pdr closes them: the bank
+queue's retry room (depth 12) and the port's per-ID order of R bursts and B
+responses (depth 12, two IDs, bursts of one or two beats). Each property is
+also a concurrent assertion in the RTL, on in every simulation. On this
+revision the sixteen took 118 s. One wrong line planted in a copy of each
+block made its check fail. The victim buffer proof found a fault that no
+simulation showed: a signed cast used as an index gave two banks the same
+victim entry after synthesis, and it is fixed.
 
 `make mutants` plants each row of the mutant table, 30 deliberate test bugs
 across the seven units, in a copy of the RTL and runs the test named for it,
@@ -152,9 +169,12 @@ points, in 29 s.
 It fails on the seven cover points not hit, so it stays outside CI (see
 known issues). No exclusion is taken.
 
-`make synth` was not rerun on this revision's RTL. The figures below are those
-of the previous revision, before the split tracker op stage, the port wait
-lists and the split modules. That run synthesized the whole design (ASAP7, slow
+`make synth` was not rerun to the end on this revision's RTL. A run was
+started and stopped after four of its 19 unit copies, because with the
+layouts beside it the rest would not have finished in the time at hand. The
+figures below are those of an earlier revision, before the split tracker op
+stage, the port wait lists, the split modules, the host half array copies
+and the capped displaced turns. That run synthesized the whole design (ASAP7, slow
 corner, 2,604 ps, before placement, ideal clock). Each of the 19 unit copies
 is synthesized once, the top with the units as black boxes, and OpenSTA
 times the linked netlist with input and output delays on every port. A unit
@@ -212,18 +232,18 @@ reported without failing CI.
 
 | Issue | Reason |
 |---|---|
-| Snoops parked behind one host half position miss the snoop bound | an H2D Data lane is one FIFO for all four banks, and while one bank takes halves of one host half position its lane writes one half in two cycles, so `wait_lane_position` measures 44 cycles against 40 (review row N23); per-bank lanes or a second write port of the host half array would remove it |
-| Fill stall bubbles can come three in a row | a fill half that waits for a busy macro asks for a bubble in every cycle, so the snoop budget's rate of one fill stall in five cycles does not hold (review row N25, found by reading, no test) |
-| Parked trackers are ordered by their data, not by their snoop's budget | snoops accepted on older trackers can pass a younger one whose budget has started, about 46 cycles against 40 by the plan's own budget (review row N20, found by reading, no test) |
-| Three parked trackers finishing per cycle for a long run | with a fill stall in every fifth cycle the plan's budget comes to about 42 cycles against 40 (review row N22); `wait_park_groups` measures 34 |
-| The displaced completion bound is too short and untested | a displaced completion is owed six turns, and the losses the plan allows can use all of them, so its stated bound of 16 cycles can be exceeded by about 14 (review row N19, found by reading); the top-level test of the bound is not written, and its unit test did not pass and was left out |
-| `make coverage` is outside CI | seven cover points are never hit (`c_flush_range_busy`, `c_d2h_data_no_credit`, `c_err_two_classes`, `c_commit_all_full`, `c_vb_copy_wait`, `c_vb_copy_two`, `c_sched_commit_full`), so the target fails; tests that reach them are not written |
-| Block proofs of the block's own properties are not built | per-ID order of R and B, one response per snoop and one completion per tracker, single ownership and chain order, the victim buffer's entries and the snoop slot bound have no proof; a checker of the AXI order did not close within 5 minutes and is not committed |
-| The small size configuration is not run in CI, and some tests assume the product sizes | at `HWD_SMALL`, `read_miss_hit` and `coh_random` (seeds 1 and 2) pass; `race_snoop_queue_bank`, `snoop_victim_banks` and `ways_free_first` fail because they name sets or count ways of the product; `uc5_flush_traffic_own` (a line left owned after the flush) and `race_snoop_write_load` seed 2 (RspIHitI where RspIHitSE was expected) fail for reasons not yet found |
+| `wait_displaced` fails its own reach check | the top-level stream of urgent completions against one plain completion ends after 2,722 cycles with no displacement seen, so it measures nothing (cause not yet found); the displaced completion bound of 19 cycles is asserted in every test and measured by the unit test `displace_bound` (16 cycles) |
+| Budgets starting three per cycle can miss the snoop bound | the plan's own budget gives 41 cycles against 40 when three budgets start in every cycle for 10 cycles and the run holds four pairs of fill stalls (review rows N22, P3, P7); `wait_park_groups` measures 34 |
+| A snoop parked after its tracker's data lags its budget | its tracker's age starts at the park, about 6 cycles after the budget, so among budgets starting three per cycle it is answered about 41 to 43 cycles after acceptance (review row P1, found by reading, no test) |
+| Read halves on one busy data macro drain slowly | with fill stalls at most one pair in 12 cycles, read halves queued on a macro that pipeline ops keep busy drain at one or two per 12 cycles, so a snoop parked on an ownership read behind three of them is answered after about 49 cycles, and a half of another bank behind them on the shared lane after about 57 (review rows P4, P5, found by reading, no test); `fill_stall_hits` and `uc4_stream` pass |
+| A queue of 8 snoops behind parked completions | completions with a parked snoop rank above queued snoops, so a queued snoop can be answered 42 cycles after acceptance against the plan's 26 (review row P9, found by reading, no test) |
+| 32 snoops answered at once | the snoop engine sends one response per cycle, so the proof's argument gives up to 33 cycles from a snoop's result to its response at the product size, and with the slice's path to the result about 8 cycles the 40-cycle bound of a waiting snoop may be missed when all 32 results come together (found by reasoning, no test) |
+| `make coverage` is outside CI | two cover points are never hit (`c_commit_all_full`, `c_sched_commit_full`): streams of up to 32 parked writes with late halves do not fill all 16 commit lines, so the target fails; see the coverage paragraph |
+| The port's per-ID order is checked to depth 12 only | abc pdr ran 20 minutes without closing it, and the check narrows its inputs to two IDs, bursts of one or two beats and lines of bank 0 |
 | The bank queue's retry room is checked to depth 12 only | neither k-induction nor abc pdr closes the proof, so `make formal` runs it as a bounded check |
+| The snoop response and tracker proofs cover part of their property | the response time proof covers the engine's part of a snoop's wait (result to response) with D2H Response always ready; the tracker proof shows a completion at most once, not that every allocated tracker is completed |
 | The H2D credit counter is proved at depth 16, not 32 | the proof at the product's depth of 32 passes but takes 64 s to over 240 s on a loaded machine |
-| Synthesis and timing are of the previous revision | `make synth` was not rerun after the split tracker op stage (about 4,000 more flops per slice for the age order), the port wait lists (about 7,000 more flops per port) and the split modules, so the cell counts, the worst path and its slack below are those of the previous RTL |
-| The tracker slice's op stage may miss timing from the commit line input | `make synth DESIGN_NAME=hwd_trk_slice` shows -73 ps on 139 endpoints from `commit_loaded_idx_i` into `held_q` and `next_q` with an input delay of 30% of the clock; whole-design timing, which gives the real input path, has not been run |
-| Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; on the previous revision their recovery checks failed by up to 181 ns on 30,408 pins (`make synth`) |
+| Synthesis and timing are of an earlier revision | `make synth` was not rerun to the end on this revision (see above), so the cell counts, the worst path and its slack are those of an earlier RTL |
+| The tracker slice's op stage may miss timing from the commit line input | `make synth DESIGN_NAME=hwd_trk_slice` on an earlier revision showed -73 ps on 139 endpoints from `commit_loaded_idx_i` with an input delay of 30% of the clock; the small layout of the slice meets setup with +521 ps |
+| Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; on an earlier revision their recovery checks failed by up to 181 ns on 30,408 pins (`make synth`); the layouts buffer it |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
-| Not built | `make pnr`, gate-level simulation |
