@@ -5,7 +5,8 @@
 set -euo pipefail
 
 # The default run checks the reset of every unit netlist of the small
-# configuration in Icarus Verilog, and with HWD_GLS_TOP=1 also runs the
+# configuration in Icarus Verilog and runs top-level tests in Verilator with
+# some units swapped for their netlists. With HWD_GLS_TOP=1 it also runs the
 # directed test on the netlist of the whole block. With --rtl the directed
 # test runs on the RTL in Verilator instead, which checks the testbench and
 # not the gates.
@@ -78,26 +79,33 @@ small_synth() {
   VERILOG_DEFINES=-DHWD_SMALL bash "$root/syn/synth_unit.sh" "$@"
 }
 
+# Each unit is synthesized in the small configuration, or its netlist is
+# taken from the make pnr build folder (HWD_PNR_BUILD) when that holds one.
+# The path is left in netlist.
+unit_netlist() {
+  local unit=$1
+  shift
+  netlist=${HWD_PNR_BUILD:-$build/none}/$unit/results/asap7/$unit/base/1_2_yosys.v
+  if [ ! -s "$netlist" ]; then
+    small_synth "$build/units/$unit" "$unit" "$@" || fail "synthesis of $unit failed"
+    netlist=$build/units/$unit/results/asap7/$unit/base/1_2_yosys.v
+    [ -s "$netlist" ] || fail "no netlist of $unit"
+  fi
+}
+
 # =============================================================================
 # Reset check of every unit netlist
 # =============================================================================
 
-# Each unit is synthesized in the small configuration, or its netlist is
-# taken from the make pnr build folder (HWD_PNR_BUILD) when that holds one.
-# Its testbench starts from X, holds every input at 0 through reset and checks
-# every control output bit.
+# The testbench of each unit starts from X, holds every input at 0 through
+# reset and checks every control output bit.
 units=${HWD_GLS_UNITS:-"hwd_trk_slice:BankId=0 hwd_bank_pipe:BankId=0 hwd_snoop_eng hwd_victim_buf
   hwd_chan_ctrl hwd_axi_port:PortId=0 hwd_data_array:BankId=0"}
 for entry in $units; do
   unit=${entry%%:*}
   params=()
   [ "$entry" = "$unit" ] || params=("${entry#*:}")
-  netlist=${HWD_PNR_BUILD:-$build/none}/$unit/results/asap7/$unit/base/1_2_yosys.v
-  if [ ! -s "$netlist" ]; then
-    small_synth "$build/units/$unit" "$unit" "${params[@]}" || fail "synthesis of $unit failed"
-    netlist=$build/units/$unit/results/asap7/$unit/base/1_2_yosys.v
-    [ -s "$netlist" ] || fail "no netlist of $unit"
-  fi
+  unit_netlist "$unit" "${params[@]}"
   echo "run_gls: $unit netlist $netlist"
   mkdir -p "$build/reset/$unit"
   python3 "$root/dv/gls/unit_tb.py" "$netlist" "$unit" "$build/reset/$unit/tb.sv" ||
@@ -111,6 +119,71 @@ for entry in $units; do
     vvp -n "$build/reset/$unit/tb.vvp" ) > "$build/reset/$unit/sim.log" 2>&1 || true
   verdict "$build/reset/$unit/sim.log" $(( $(date +%s) - start ))
 done
+
+# =============================================================================
+# Top-level tests with unit netlists
+# =============================================================================
+
+# The top-level testbench is built in Verilator at the small size with the
+# units of HWD_GLS_SWAP replaced by their netlists and the cell models. Only
+# units with one instance are swapped, because a netlist holds the parameters
+# of a single copy. The file lists are generated under the build folder and
+# handed to the testbench script as its HWD_ROOT.
+#
+# hwd_chan_ctrl is left out of the default list because the H2D credit
+# assertions of hwd_dcoh and the cover module of the testbench read signals
+# inside it by hierarchical name, and a flat netlist has none of them.
+swap=${HWD_GLS_SWAP:-"hwd_snoop_eng hwd_victim_buf"}
+top_tests=${HWD_GLS_TESTS:-"read_miss_hit coh_random"}
+top=$build/top/root
+rm -rf "$build/top"
+mkdir -p "$top/rtl"
+sed "s|\${HWD_ROOT}|$root|g" "$root/rtl/macros.f" > "$top/rtl/macros.f"
+sed "s|\${HWD_ROOT}|$root|g" "$root/rtl/hwd_dcoh.f" > "$top/rtl/hwd_dcoh.f.in"
+
+for unit in $swap; do
+  grep -q "/$unit\.sv$" "$top/rtl/hwd_dcoh.f.in" || fail "$unit is not in the file list"
+  grep -v "/$unit\.sv$" "$top/rtl/hwd_dcoh.f.in" > "$top/rtl/hwd_dcoh.f.tmp"
+  mv "$top/rtl/hwd_dcoh.f.tmp" "$top/rtl/hwd_dcoh.f.in"
+  unit_netlist "$unit"
+  echo "run_gls: top level uses the $unit netlist $netlist"
+  echo "$netlist" >> "$top/rtl/hwd_dcoh.f.in"
+done
+
+# Cell models
+printf '%s\n' $models "$cells/empty.v" >> "$top/rtl/hwd_dcoh.f.in"
+mv "$top/rtl/hwd_dcoh.f.in" "$top/rtl/hwd_dcoh.f"
+
+# Build and run
+status=0
+# shellcheck disable=SC2086
+HWD_ROOT=$top HWD_TEST_DEFINES="+define+HWD_SMALL ${HWD_TEST_DEFINES:-}" \
+  bash "$root/dv/run_tests.sh" "$build/top/test" $top_tests > "$build/top/summary.log" 2>&1 ||
+  status=$?
+cat "$build/top/summary.log"
+echo "run_gls: units swapped at the top level: $swap"
+
+# Every test must pass unless dv/gls/known_issues.txt lists it with a
+# reason. A known issue of the RTL test list still fails here.
+summary=$build/top/summary.log
+grep -q "^testbench built in" "$summary" || fail "the top-level testbench build failed, see $summary"
+grep -qE "^[0-9]+ passed, [0-9]+ failed$" "$summary" || fail "no test summary in $summary"
+blocking=0
+for name in $top_tests; do
+  grep -qE "^(PASS|FAIL)  $name " "$summary" || fail "no result of $name in $summary"
+done
+while read -r verdict name _; do
+  [ "$verdict" = FAIL ] || continue
+  if grep -q "^$name " "$root/dv/gls/known_issues.txt"; then
+    echo "run_gls: $name fails on the netlists, a known issue"
+  else
+    blocking=$((blocking + 1))
+  fi
+done < "$summary"
+[ "$blocking" -eq 0 ] || fail "$blocking top-level tests failed on the unit netlists, see $summary"
+if [ "$status" -ne 0 ] && ! grep -q "^FAIL" "$summary"; then
+  fail "the top-level test script failed, see $summary"
+fi
 
 # =============================================================================
 # Directed test of the whole block
