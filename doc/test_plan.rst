@@ -354,3 +354,36 @@ live (``reset_all_trackers``) checks that no message of an old transaction
 leaves the block, that the credit return restarts, and that AR and AW are
 accepted only after initialization. ``c_reset_all_live`` shows the reset
 taken while every tracker was live.
+
+Bounded Waits
+=============
+
+Every wait with a stated bound has a test that drives its worst case the
+plan knows and fails above the bound. The tests are listed below.
+
+==========================================  ======================================================
+Bound                                       Tests
+==========================================  ======================================================
+idle read hit, 8 cycles to the first R      ``uc3_hit_latency``, ``read_miss_hit``
+beat
+H2D Data rate, 0.9 lines per cycle          ``uc4_stream``
+snoop answered within 40 cycles of its      ``race_snoop_load``, ``race_snoop_queue_bank``,
+acceptance                                  ``race_snoop_write_load``, ``race_snoop_offset_sweep``
+waiting snoop answered within 40 cycles     ``race_park8``, ``race_bound_bubbles``,
+of its last GO or half                      ``race_owned_replay_stream``, ``wait_park_pairs``,
+                                            ``wait_park_groups``, ``wait_lane_position``,
+                                            ``wait_fill_macro``, ``wait_park_age``,
+                                            ``cover_commit_full``, ``own_no_rbeat_wait``,
+                                            ``victim_resnoop``
+displaced completion granted within 19      unit test ``displace_bound``, ``wait_displaced``
+cycles
+write replay held by host halves at most    ``wait_replay_stream``
+16 cycles
+fill stalls, one pair in 12 cycles, and     ``wait_fill_macro``, ``fill_stall_hits``
+the read half wait at the lane head
+a port's other banks not delayed by a       ``bank_block_port``, ``flush_retry_room``
+blocked bank
+==========================================  ======================================================
+
+``wait_displaced`` does not yet reach a displacement and is a listed known
+issue, so the displaced completion bound is measured by the unit test alone.

@@ -223,6 +223,49 @@ cycle, against an input delay of 30% of the clock. Timing of the whole
 design on this revision has not been run, so the unit's input delay is an
 assumption and not the path the bank pipeline gives it.
 
+## Layout and gate-level checks
+
+The whole design comes to about two million cells at the product sizes, and
+its small size configuration still to 1,380,283 cells (synthesis by
+`make gls`), both far past what routes on one machine in hours. `make pnr`
+therefore lays out one copy of each unit at the small size, alone, with the
+stock OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraints.sdc`:
+one 384 MHz clock, 30% core utilization, corners WC and BC, and on every
+data port a maximum delay of 30% of the clock and a minimum delay of 10% on
+inputs and 0 on outputs. The minimum input delay stands for the clock
+insertion delay of the neighbouring unit that launches the input, which a
+unit laid out alone does not see. `syn/pnr_report.py` reads the flow's
+reports and prints the figures below, failing on a missing report or section.
+
+Only the tracker slice was laid out to the end on this revision. The table
+below gives its figures (`make pnr`, small size).
+
+| Unit | Run | Cells | Core (um2) | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|---|---|
+| `hwd_trk_slice` | first, no hold margin | 9,242 | 3,538 | 0 of 10,474 | 0 | +520.8 ps | +44.0 ps | +778.3 ps | -1.7 ps (total -39.6 ps), fails |
+
+After the first run the flow repairs hold with a 20 ps margin. The second run
+of the slice reached global routing with +495 ps setup and +20 ps hold slack
+(worst over both corners) and was stopped before detailed routing ended. The
+first runs of `hwd_bank_pipe`, `hwd_chan_ctrl`, `hwd_snoop_eng` and
+`hwd_victim_buf` were stopped after clock tree synthesis or during routing,
+to leave the machine's memory and processors to the test runs, and
+`hwd_axi_port` and `hwd_data_array` were not started.
+
+`make gls` checks the small size netlists. Each unit's netlist is started
+from X in Icarus, reset with its inputs at 0, and every single-bit control
+output must then be known. With the netlists of the layout runs, the five
+units `hwd_trk_slice`, `hwd_bank_pipe`, `hwd_snoop_eng`, `hwd_victim_buf` and
+`hwd_chan_ctrl` passed (16, 30, 8, 9 and 36 control outputs), and
+`hwd_axi_port` and `hwd_data_array` were not run. The top-level testbench is
+then built at the small size with the snoop engine and the victim buffer
+replaced by their netlists and the ASAP7 cell models. `read_miss_hit` passes
+on it, and `coh_random` fails (see known issues). The channel controller is
+not swapped, because top-level assertions and cover points read signals
+inside it. The directed Icarus test of the whole block (`dv/gls`,
+`HWD_GLS_TOP=1`) passes on the RTL, but its netlist needs more memory than
+this machine has, so it was not run on gates.
+
 ## Known issues
 
 Each line below is a failing test, a missed target, an open review finding
@@ -246,4 +289,6 @@ reported without failing CI.
 | Synthesis and timing are of an earlier revision | `make synth` was not rerun to the end on this revision (see above), so the cell counts, the worst path and its slack are those of an earlier RTL |
 | The tracker slice's op stage may miss timing from the commit line input | `make synth DESIGN_NAME=hwd_trk_slice` on an earlier revision showed -73 ps on 139 endpoints from `commit_loaded_idx_i` with an input delay of 30% of the clock; the small layout of the slice meets setup with +521 ps |
 | Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; on an earlier revision their recovery checks failed by up to 181 ns on 30,408 pins (`make synth`); the layouts buffer it |
+| The snoop engine's netlist fails `coh_random` | at the small size, with `hwd_snoop_eng` and `hwd_victim_buf` replaced by their netlists, the H2D Request credit check `a_free_bounded` fires in seeds 1 and 2 (a slot free arrives when every credit is already counted), while the RTL passes both seeds; the cause is not found, so the RTL and its synthesis may disagree in the snoop engine (`make gls`, listed in `dv/gls/known_issues.txt`) |
+| `make pnr` has not passed | only the tracker slice was laid out to the end, with a fast-corner hold slack of -1.7 ps before the hold margin was added; the other six units were not laid out to the end (see above) |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
