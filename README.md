@@ -103,16 +103,20 @@ RTL. Targets are those of the requirements.
 | Read hit behind a pending miss, miss's tracker slice full | not delayed | 7 cycles | `make test` (`uc3_hit_latency`) |
 | Read hit to another bank of a port whose 40 refused reads wait on a bank with all trackers held, AR wait and first R beat | not delayed | 0 and 7 cycles (also as the port's 64th read line) | `make test` (`bank_block_port`) |
 | H2D Data rate, sequential reads on four ports, 192-cycle host round trip, 8 D2H credits per channel | 0.9 lines per cycle | 0.999 lines per cycle | `make test` (`uc4_stream`) |
-| Snoop response after acceptance under full load, D2H Request held 4,000 cycles | 40 cycles | 16 cycles (seed 1), 13 cycles (seed 4) | `make test` (`race_snoop_load`) |
+| Snoop response after acceptance under full load, D2H Request held 4,000 cycles | 40 cycles | 17 cycles (seed 1), 14 cycles (seed 4) | `make test` (`race_snoop_load`) |
 | 32 queued snoops in one bank behind tag writes, merges and parked completions, response after acceptance | 40 cycles | 38 cycles (seeds 1 and 3) | `make test` (`race_snoop_queue_bank`) |
 | Snoops parked on 32 chained writes that replayed on owned lines of one bank, response after acceptance | 40 cycles | 17 cycles | `make test` (`race_owned_replay_stream`) |
 | Eight snoops parked on writes of one bank, response after the last half | 40 cycles | 13 cycles | `make test` (`race_park8`) |
 | 32 snoops parked on writes of one bank, response after the last half | 40 cycles | 14 cycles | `make test` (`race_bound_bubbles`) |
-| 32 snoops parked in one bank on trackers that finish two per cycle (a GO and a last half, or two last halves), response after the last GO or half | 40 cycles | 30 cycles | `make test` (`wait_park_pairs`) |
-| The same with three trackers finishing per cycle (a GO and two last halves) | 40 cycles | 34 cycles | `make test` (`wait_park_groups`) |
-| 32 snoops parked in one bank whose last halves both lanes carry at one host half position, response after the last half | 40 cycles | 44 cycles (fails, see known issues) | `make test` (`wait_lane_position`) |
+| 32 snoops parked in one bank on trackers that finish two per cycle (a GO and a last half, or two last halves), response after the last GO or half | 40 cycles | 29 cycles | `make test` (`wait_park_pairs`) |
+| The same with three trackers finishing per cycle (a GO and two last halves) | 40 cycles | 33 cycles | `make test` (`wait_park_groups`) |
+| 32 snoops parked in one bank whose last halves both lanes carry at one host half position, response after the last half | 40 cycles | 29 cycles | `make test` (`wait_lane_position`) |
+| Snoops parked in the bank of a data macro that both lanes' read halves wait for under hits, response after the snoop or GO awaited; fill stall pairs in any 12 cycles; read half wait at the lane head | 40 cycles; 2; 23 cycles | 15 cycles; 2; 11 cycles | `make test` (`wait_fill_macro`) |
+| 31 snoops accepted one per cycle on trackers whose data is in, and a younger tracker's snoop whose budget started first, response after its last half | 40 cycles | 13 cycles | `make test` (`wait_park_age`) |
+| 32 snoops parked on writes of one bank whose halves all come late, with 4 plain writes holding commit lines, response after the last half | 40 cycles | 29 cycles | `make test` (`cover_commit_full`, seed 2) |
+| Plain completion displaced by urgent completions with the plan's whole loss budget, wait to its grant | 19 cycles | 16 cycles | `make test` (unit test `displace_bound`) |
 | Snoop parked on an ownership read while R is held back, response after the last half | 40 cycles | 12 cycles | `make test` (`own_no_rbeat_wait`) |
-| Snoops to lines with writes in flight under write load on four ports, all 256 trackers live at times, response after the last GO or half awaited | 40 cycles | 22 cycles (seed 1), 23 cycles (seed 2) | `make test` (`race_snoop_write_load`) |
+| Snoops to lines with writes in flight under write load on four ports, all 256 trackers live at times, response after the last GO or half awaited | 40 cycles | 21 cycles (seed 1), 22 cycles (seed 2) | `make test` (`race_snoop_write_load`) |
 | Snoops at every offset from 4 cycles before to 6 after a GO or a last half, every bank, response after the last GO or half awaited | 40 cycles | 15 cycles | `make test` (`race_snoop_offset_sweep`) |
 | Second snoop to a victim entry before its WritePull, 36 cases over E and M entries and every pair of snoop types | 40 cycles | 9 cycles | `make test` (`victim_resnoop`) |
 | Forwarded data after its response, in every snoop bound test | 8 cycles | 2 cycles | `make test` (the snoop tests above) |
@@ -123,7 +127,8 @@ RTL. Targets are those of the requirements.
 | Flush by range under traffic: lines lost, left owned, written twice | 0 | 0, 0, 0 (15 owned lines written back or forwarded) | `make test` (`uc5_flush_traffic`) |
 | An H2D message in the cycle of its credit's return, on each H2D channel | logged as a credit error | logged, and credited traffic after it completes | `make test` (`credit_early_req`, `credit_early_rsp`, `credit_early_data`) |
 | Protocol models, states explored without error (model files unchanged since they were last run) | no error | 1,629,711, 866,677, 916,852 and 385,566 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
-| `make test` wall time, 8 cores | 10 minutes | 450 s (top-level and unit suites in parallel, 137 tests, with the line and cover point instrumentation) | `make test` through `.ci/run` |
+| Tests of the small size list at `HWD_SMALL` | pass | 74 of 74 | `HWD_TEST_LIST=dv/tests/small_tests.txt HWD_TEST_DEFINES=+define+HWD_SMALL bash dv/run_tests.sh build/small` |
+| `make test` wall time, 8 cores | 10 minutes | 757 s (top-level and unit suites in parallel, 148 tests, with the line and cover point instrumentation, on a machine also running layouts) | `make test` through `.ci/run` |
 
 `make formal` runs sixteen checks. It proves, in prove mode with abc pdr, that
 the FIFO matches a reference queue (depths 3 and 4), that the round-robin
@@ -162,12 +167,11 @@ not match the sources). It counts line points (blocks and case items) and
 branch points (both arms of every `if` and of every `?:`) of the RTL, and
 every cover property of the RTL and of the testbench's bind modules
 (`dv/tb/hwd_tb_cover.sv`); the test plan lists which test reaches each.
-On this revision, from the data of `make test` (every test but the known
-issue `wait_lane_position`, whose data is not counted), it counted 572 of 572
-line points (100%), 933 of 940 branch points (99.3%) and 125 of 132 cover
-points, in 29 s.
-It fails on the seven cover points not hit, so it stays outside CI (see
-known issues). No exclusion is taken.
+On this revision, from the data of `make test` in `.ci/run` (every test but
+the known issue `wait_displaced`, whose data is not counted), it counted 595
+of 595 line points (100%), 982 of 988 branch points (99.4%) and 132 of 134
+cover points, in 5 s. It fails on the two commit line points not hit, so it
+stays outside CI (see known issues). No exclusion is taken.
 
 `make synth` was not rerun to the end on this revision's RTL. A run was
 started and stopped after four of its 19 unit copies, because with the
@@ -276,7 +280,7 @@ reported without failing CI.
 | Issue | Reason |
 |---|---|
 | `wait_displaced` fails its own reach check | the top-level stream of urgent completions against one plain completion ends after 2,722 cycles with no displacement seen, so it measures nothing (cause not yet found); the displaced completion bound of 19 cycles is asserted in every test and measured by the unit test `displace_bound` (16 cycles) |
-| Budgets starting three per cycle can miss the snoop bound | the plan's own budget gives 41 cycles against 40 when three budgets start in every cycle for 10 cycles and the run holds four pairs of fill stalls (review rows N22, P3, P7); `wait_park_groups` measures 34 |
+| Budgets starting three per cycle can miss the snoop bound | the plan's own budget gives 41 cycles against 40 when three budgets start in every cycle for 10 cycles and the run holds four pairs of fill stalls (review rows N22, P3, P7); `wait_park_groups` measures 33 |
 | A snoop parked after its tracker's data lags its budget | its tracker's age starts at the park, about 6 cycles after the budget, so among budgets starting three per cycle it is answered about 41 to 43 cycles after acceptance (review row P1, found by reading, no test) |
 | Read halves on one busy data macro drain slowly | with fill stalls at most one pair in 12 cycles, read halves queued on a macro that pipeline ops keep busy drain at one or two per 12 cycles, so a snoop parked on an ownership read behind three of them is answered after about 49 cycles, and a half of another bank behind them on the shared lane after about 57 (review rows P4, P5, found by reading, no test); `fill_stall_hits` and `uc4_stream` pass |
 | A queue of 8 snoops behind parked completions | completions with a parked snoop rank above queued snoops, so a queued snoop can be answered 42 cycles after acceptance against the plan's 26 (review row P9, found by reading, no test) |
@@ -288,7 +292,7 @@ reported without failing CI.
 | The H2D credit counter is proved at depth 16, not 32 | the proof at the product's depth of 32 passes but takes 64 s to over 240 s on a loaded machine |
 | Synthesis and timing are of an earlier revision | `make synth` was not rerun to the end on this revision (see above), so the cell counts, the worst path and its slack are those of an earlier RTL |
 | The tracker slice's op stage may miss timing from the commit line input | `make synth DESIGN_NAME=hwd_trk_slice` on an earlier revision showed -73 ps on 139 endpoints from `commit_loaded_idx_i` with an input delay of 30% of the clock; the small layout of the slice meets setup with +521 ps |
-| Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; on an earlier revision their recovery checks failed by up to 181 ns on 30,408 pins (`make synth`); the layouts buffer it |
+| Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; on an earlier revision their recovery checks failed by up to 181 ns on 30,408 pins (`make synth`) |
 | The snoop engine's netlist fails `coh_random` | at the small size, with `hwd_snoop_eng` and `hwd_victim_buf` replaced by their netlists, the H2D Request credit check `a_free_bounded` fires in seeds 1 and 2 (a slot free arrives when every credit is already counted), while the RTL passes both seeds; the cause is not found, so the RTL and its synthesis may disagree in the snoop engine (`make gls`, listed in `dv/gls/known_issues.txt`) |
 | `make pnr` has not passed | only the tracker slice was laid out to the end, with a fast-corner hold slack of -1.7 ps before the hold margin was added; the other six units were not laid out to the end (see above) |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
