@@ -242,16 +242,17 @@ unit laid out alone does not see. `syn/pnr_report.py` reads the flow's
 reports and prints the figures below, failing on a missing report or section.
 
 Only the tracker slice was laid out to the end on this revision. The table
-below gives its figures (`make pnr`, small size).
+below gives its two runs (`make pnr`, small size). The first run, on an
+earlier revision of the slice, missed fast-corner hold by 1.7 ps, so the flow
+now repairs hold with a margin of 20 ps, and the second run, on this
+revision's RTL, passes.
 
 | Unit | Run | Cells | Core (um2) | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|---|
 | `hwd_trk_slice` | first, no hold margin | 9,242 | 3,538 | 0 of 10,474 | 0 | +520.8 ps | +44.0 ps | +778.3 ps | -1.7 ps (total -39.6 ps), fails |
+| `hwd_trk_slice` | second, hold margin 20 ps | 10,745 | 3,516 | 0 of 11,979 | 0 | +502.6 ps | +43.8 ps | +774.8 ps | +15.1 ps, passes |
 
-After the first run the flow repairs hold with a 20 ps margin. The second run
-of the slice reached global routing with +495 ps setup and +20 ps hold slack
-(worst over both corners) and was stopped before detailed routing ended. The
-first runs of `hwd_bank_pipe`, `hwd_chan_ctrl`, `hwd_snoop_eng` and
+The first runs of `hwd_bank_pipe`, `hwd_chan_ctrl`, `hwd_snoop_eng` and
 `hwd_victim_buf` were stopped after clock tree synthesis or during routing,
 to leave the machine's memory and processors to the test runs, and
 `hwd_axi_port` and `hwd_data_array` were not started.
@@ -294,5 +295,5 @@ reported without failing CI.
 | The tracker slice's op stage may miss timing from the commit line input | `make synth DESIGN_NAME=hwd_trk_slice` on an earlier revision showed -73 ps on 139 endpoints from `commit_loaded_idx_i` with an input delay of 30% of the clock; the small layout of the slice meets setup with +521 ps |
 | Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; on an earlier revision their recovery checks failed by up to 181 ns on 30,408 pins (`make synth`) |
 | The snoop engine's netlist fails `coh_random` | at the small size, with `hwd_snoop_eng` and `hwd_victim_buf` replaced by their netlists, the H2D Request credit check `a_free_bounded` fires in seeds 1 and 2 (a slot free arrives when every credit is already counted), while the RTL passes both seeds; the cause is not found, so the RTL and its synthesis may disagree in the snoop engine (`make gls`, listed in `dv/gls/known_issues.txt`) |
-| `make pnr` has not passed | only the tracker slice was laid out to the end, with a fast-corner hold slack of -1.7 ps before the hold margin was added; the other six units were not laid out to the end (see above) |
+| `make pnr` has not passed | only the tracker slice was laid out to the end, and passes on its second run; the other six units were not laid out to the end (see above) |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
