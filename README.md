@@ -159,7 +159,7 @@ whose lines moved keep their text and are found by it. On this revision 28
 were killed, m015 was proved equivalent with eqy (it feeds only an
 assertion), m010 survived under its written waiver (the victim buffer's pull
 order, which the specification leaves free) and none survived otherwise, in
-906 s at eight jobs.
+1,052 s at eight jobs.
 
 `make coverage` reads the Verilator data that every top-level test of
 `make test` writes (or builds and runs the tests itself when the data does
