@@ -295,5 +295,6 @@ reported without failing CI.
 | The tracker slice's op stage may miss timing from the commit line input | `make synth DESIGN_NAME=hwd_trk_slice` on an earlier revision showed -73 ps on 139 endpoints from `commit_loaded_idx_i` with an input delay of 30% of the clock; the small layout of the slice meets setup with +521 ps |
 | Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; on an earlier revision their recovery checks failed by up to 181 ns on 30,408 pins (`make synth`) |
 | The snoop engine's netlist fails `coh_random` | at the small size, with `hwd_snoop_eng` and `hwd_victim_buf` replaced by their netlists, the H2D Request credit check `a_free_bounded` fires in seeds 1 and 2 (a slot free arrives when every credit is already counted), while the RTL passes both seeds; the cause is not found, so the RTL and its synthesis may disagree in the snoop engine (`make gls`, listed in `dv/gls/known_issues.txt`) |
+| `make gls` can take stale netlists | it takes a unit's netlist from the `make pnr` build folder when one is there, without checking that the netlist matches the current sources; the netlists of the runs above came from layouts of an earlier revision, whose snoop engine and victim buffer differ from this revision only in assertions and in the victim buffer's snoop update |
 | `make pnr` has not passed | only the tracker slice was laid out to the end, and passes on its second run; the other six units were not laid out to the end (see above) |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
