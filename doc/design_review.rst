@@ -33,6 +33,17 @@ the park and a capped turn for displaced completions, and a copy of the host
 half array per H2D Data lane with paired fill stalls. Their findings are rows
 P1 to P9.
 
+The fill hold, which stops port requests and flush ops while a read half
+waits for a macro that port ops take, was reviewed twice in the same way,
+the second time after the first findings were worked in. Its findings are
+rows Q1 to Q9. A change that serves each bank's snoops in the order of their
+budget starts, with acceptance stamps carried from the snoop engine, was
+also reviewed from the requirements and its plan. Its RTL fired the order
+assertions of the tracker scheduler (``a_sched_urgent_oldest``,
+``a_sched_resend_oldest``) in ``wait_three_budgets`` and was not taken into
+the design. Its findings concern that change only, except the two about the
+current design, rows Q10 and Q11.
+
 2. Findings
 ===========
 
@@ -393,7 +404,8 @@ unless named as unit tests, and models are those of ``make model``.
        cycles and asserted (``a_displaced_granted``). Keeping the turn until
        the grant was dropped after P2.
      - unit test ``displace_bound`` (16 cycles, 8 offers lost);
-       ``wait_displaced`` does not reach the case (known issue)
+       ``wait_displaced`` (5 cycles, 24 displacements per seed, losses to
+       snoops only)
    * - N20
      - Parked trackers are served in the order of their last GO or half, not
        of the start of their snoop's budget. Snoops accepted one per cycle on
@@ -420,8 +432,9 @@ unless named as unit tests, and models are those of ``make model``.
        eight, so the worst case is 41 to 42 cycles.
      - Missed bound
      - Open. With fill stalls paired at most once in 12 cycles the figure is
-       41 cycles. Listed in the known issues.
-     - ``wait_park_groups`` (measures 34 with three per cycle)
+       41 cycles. The bank grants one op per cycle, so no order of service
+       recovers it. Listed in the known issues.
+     - ``wait_three_budgets`` (41 and 42 cycles, known issue), ``wait_park_groups``
    * - N23
      - An H2D Data lane is one FIFO for all four banks. While one bank takes
        a stream of host halves of one position, its lane writes one half in
@@ -457,10 +470,9 @@ unless named as unit tests, and models are those of ``make model``.
        younger budgets. With budgets starting three per cycle it is answered
        41 cycles after acceptance, 43 with the start-up cost X.
      - Missed bound
-     - Open. The plan states the lag. Carrying the acceptance order from the
-       snoop engine with the park would remove it. Listed in the known
-       issues.
-     - none (found by reading)
+     - Open. The plan states the lag. The change that carries acceptance
+       stamps was not taken (see the scope). Listed in the known issues.
+     - ``wait_late_park`` (39 and 41 cycles after acceptance, known issue)
    * - P2
      - A displaced completion that keeps its turn until granted gives every
        other grant to queued snoops while more than 8 wait, so the youngest
@@ -480,8 +492,10 @@ unless named as unit tests, and models are those of ``make model``.
        ownership read behind three of them is answered about 49 cycles after
        its budget start.
      - Missed bound
-     - Open. The plan states the limitation. Listed in the known issues.
-     - none (found by reading)
+     - Fixed where port ops keep the macro busy. The fill hold stops port
+       requests and flush ops, and the half is written within F3 (5 + k
+       cycles). Open where snoops keep it busy (Q1).
+     - ``wait_read_drain`` (21 cycles), ``wait_fill_macro``
    * - P5
      - The same drain holds the shared lane head, so a half of another bank
        behind read halves of a busy macro waits about 12 cycles per half
@@ -489,8 +503,9 @@ unless named as unit tests, and models are those of ``make model``.
        cycles after acceptance. The lane rate under such hits falls below
        the streaming figure.
      - Missed bound
-     - Open. The plan gives the drain rate. Listed in the known issues.
-     - none (found by reading); ``uc4_stream`` and ``fill_stall_hits`` pass
+     - Fixed where port ops keep the macro busy, as P4. A long run of halves
+       of one macro in both lanes stays open (Q6).
+     - ``wait_lane_drain`` (17 cycles), ``uc4_stream``, ``fill_stall_hits``
    * - P6
      - The lane select was described as set by a lane 1 write and cleared by
        a load, so a reused tracker index would read a stale lane 1 half.
@@ -515,7 +530,94 @@ unless named as unit tests, and models are those of ``make model``.
        snoop, which rank above queued snoops, so a queued snoop is answered
        42 cycles after acceptance against the stated 26.
      - Missed bound
-     - Open. Listed in the known issues.
+     - Open. The test's queue of 8 behind 24 parked completions is answered
+       within 40 cycles, but not within the plan's 26. Listed in the known
+       issues.
+     - ``wait_queue_parked`` (39 cycles)
+
+   * - Q1
+     - Snoops that forward M lines of one way, one per cycle, keep a macro
+       busy, which the hold cannot free. The read halves queued on it drain
+       only in the fill stall pairs, and a snoop parked on an ownership read
+       behind 8 of them is answered about 55 cycles after its last half.
+     - Missed bound
+     - Open. The plan states the case. Listed in the known issues.
+     - none (found by reading)
+   * - Q2
+     - The snoop bound section still gave the old drain for every busy
+       macro.
+     - Plan wording
+     - The section gives F3 for macros that port ops keep busy and points to
+       the open cases.
+     - none (wording)
+   * - Q3
+     - A hold that stays set while a fill queue lane holds two halves keeps
+       port requests and flush ops of the bank back for about 127 cycles
+       under a stream of host halves, and without limit if it watched the
+       shared H2D Data lanes.
+     - Hang
+     - The hold watches the fill queue lanes only, a run lasts at most 12
+       cycles, and every run is followed by 4 clear cycles (asserted,
+       ``a_hold_window``).
+     - unit tests ``storm``, ``random`` (longest run 12); ``uc3_hit_latency``,
+       ``uc4_stream``
+   * - Q4
+     - The assertions did not check port reads or the drain bound.
+     - Plan wording
+     - ``a_fill_hold_no_port`` covers every port request and flush op, and
+       ``a_drain_port_wait`` checks F3.
+     - the assertions, in every test
+   * - Q5
+     - A half that becomes the head in the clear cycles after a run waits
+       one cycle longer than F3 stated, because a merge granted in the last
+       clear cycle writes its way back later.
+     - Missed bound
+     - F3 is restated as 5 + k cycles, at most 12 from entry into the fill
+       queue.
+     - unit tests ``drain_one`` (4), ``drain_two`` (5), ``random`` (11)
+   * - Q6
+     - A half behind a long run of halves of one macro of another bank in
+       both H2D Data lanes waits about 80 cycles in the lane, because a
+       macro takes one half per cycle, and the first draft had dropped the
+       sentence that left this wait outside the budgets.
+     - Missed bound
+     - Open. The plan states the case, about 90 cycles. Listed in the known
+       issues.
+     - none (found by reading)
+   * - Q7
+     - The hold also rose on a conflict between two read halves or with a
+       snoop, completion or replay, which holding ports cannot clear, and
+       delayed read hits by 2 to 5 cycles.
+     - Missed bound
+     - The hold starts only when a port op took the half's macro.
+     - ``uc3_hit_latency`` (7 cycles), ``fill_stall_hits`` (18 cycles)
+   * - Q8
+     - Four clear cycles in any 16 did not follow from the rule, since a run
+       that ended early could be followed by a new run at once.
+     - Hang
+     - Every run is followed by 4 clear cycles, and the window is asserted.
+     - ``a_hold_window``, unit test ``storm``
+   * - Q9
+     - The streaming limit under the hold was not stated.
+     - Plan wording
+     - The plan gives at most 4 port grants in 16 cycles while the hold runs
+       at its limit.
+     - none (wording)
+   * - Q10
+     - A host that sends one snoop per cycle to one bank holds back its port
+       requests, replays and flush ops without limit, because they are
+       granted only when no snoop waits.
+     - Hang
+     - Open. A bounded share of grants for them would add 1 to 3 cycles to
+       the rows of budgets starting three or four per cycle, which already
+       miss 40. Listed in the known issues.
+     - none (found by reading)
+   * - Q11
+     - A snoop accepted on a tracker whose data is in starts a budget too, so
+       budgets start up to four per cycle, and the plan's own figure for
+       that row is 44 cycles.
+     - Missed bound
+     - Open, as N22. Listed in the known issues.
      - none (found by reading)
 
 3. Protocol models

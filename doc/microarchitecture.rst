@@ -86,7 +86,8 @@ Priority  Op
           Also one grant in four while snoops wait, but none while the
           bank's snoop queue holds more than 8 snoops
 4         chain replay
-5         port requests of the four ports and flush ops, round robin
+5         port requests of the four ports and flush ops, round robin,
+          none while the fill hold is set
 ========  ================================================================
 
 A completion takes its turn ahead of snoops after 3 snoop grants made while
@@ -389,15 +390,83 @@ cycle too early and which holds the next pair back to cycles 8 and 9. A
 half that waits alone, with no pair in the 12 cycles before it, is written at
 most 7 cycles after it becomes the head.
 
-A read half at the head holds its lane, and each H2D Data lane is a single
-FIFO for all four banks, so the halves queued behind it, of any bank, wait
-as well. While pipeline ops keep a macro busy in every cycle, the read
-halves queued on it are written only in the free cycles of the pairs, two
-per pair, or one when a merge write-back takes the first free cycle, so the
-lane passes as few as one half in 12 cycles. This wait is not counted by
-bound F1, by bound F2 or by the snoop budgets. Assertions check bounds F1 and F2 on each lane, that a bank never
-takes more than 2 fill stalls in 12 cycles, and that no host half of lane 0
-is written in the cycle of a load.
+A read half at the head of a fill queue lane holds that lane. Each H2D Data
+lane is a single FIFO for all four banks, so when the fill queue lane is full
+the H2D Data lane waits as well, whatever the bank of its next half. The
+pairs alone free a macro that pipeline ops use in every cycle only twice in
+12 cycles, which would leave a queue of read halves on one macro draining at
+one or two halves per pair. The fill queue therefore also holds back the ops
+that no snoop budget counts.
+
+The hold register of the fill queue (``fill_hold``) is set in the cycle after
+a read half at the head of either fill queue lane was not written because a
+port op took its macro. The data array marks those cycles from the op at T2.
+A port read hit, an eviction or flush read, a port write and the write-back
+of a merge count as port ops, and so does a read replay, which looks like a port read at
+T2. The register stays set while a read half at the head of either fill queue
+lane has another half behind it. While it is set, the bank arbiter grants no
+port request and no flush op. Snoops, completions and replays are granted as
+before, so the hold is not a fill stall and takes no grant that a snoop
+budget counts.
+
+A run of the hold lasts at most 12 cycles, and every run is followed by at
+least 4 cycles without the hold, so the hold is clear in at least 4 of any 16
+consecutive cycles. A bank whose hold runs at that rate grants at most 4 port
+requests in 16 cycles, below the 0.225 misses per cycle of streaming reads.
+The hold runs only while read halves wait for macros that port ops take, and
+streaming reads rarely do that.
+
+A read half that a port op keeps from its macro in cycle t sets the hold for
+the grant at A in cycle t+1, so no port op reaches T2 from cycle t+3 on. A port write
+granted at A in cycle t can still merge and write its way back in cycle t+3.
+
+Bound F3, the read half drain, holds while no snoop, completion or replay
+uses the half's macro at T2. A read half is then written at most 5 cycles
+after it becomes the head of its lane, and at most 6 if an older head of the
+other lane names the same macro. The worst case is a half that becomes the
+head in the first of the 4 clear cycles after a run. Port ops granted in the
+clear cycles take the macro for 4 cycles, and a merge granted in the last of
+them takes a fifth. While the hold stays set, the macro takes one half in
+every cycle, so a read half with k halves of its macro ahead of it in the two
+fill queue lanes is written at most 5 + k cycles after the first of them
+became a head. The lanes hold 8 halves, so a read half waits at most 12
+cycles from its entry into the fill queue. A half of another bank behind read
+halves of a busy macro in an H2D Data lane waits about one cycle for each of
+them, or two when both lanes carry halves of that macro. The hold costs the
+ports one grant in every cycle in which it is set.
+
+The bounds that apply to a read half depend on the ops that use its macro,
+as listed below.
+
+==============================  ======================================  =====
+Ops using the macro at T2       Read half written                       Bound
+==============================  ======================================  =====
+port requests and flush ops     within 5 + k cycles of the first of     F3
+                                the k halves ahead becoming a head
+snoops, completions, replays    at the head within 23 cycles, and 12    F2
+in every cycle                  cycles later for each one or two
+                                halves ahead on the same macro
+==============================  ======================================  =====
+
+Two cases are not covered by the snoop budgets and are open. In the first, a
+host keeps one way of a bank busy with snoops that forward M lines, one per
+cycle, while read halves of 8 fills and the last half of an ownership read
+queue on one macro of that way. The ownership read's half is written only by
+the fifth pair, and a snoop parked on that read is answered about 55 cycles
+after the last half. In the second, both H2D Data lanes carry a long run of
+halves of one bank, way and position, about 31 on each, while port hits take
+that macro, and the last half of an ownership read of another bank follows
+them. A macro takes at most one half per cycle, and with the clear cycles of
+the hold about 12 in 16, so that half enters its fill queue about 80 cycles
+after its arrival, and a snoop parked on the read is answered about 90
+cycles after the last half.
+
+Assertions check bounds F1 and F2 on each lane, that a bank never takes more
+than 2 fill stalls in 12 cycles, that the hold is set in at most 12 of any
+16 cycles, that no port request or flush op reaches T2 two cycles after the
+hold is set, that a read head loses its macro to port ops in at most 4
+cycles before the hold acts, and that no host half of lane 0 is written in
+the cycle of a load.
 
 
 Buffers
@@ -942,10 +1011,12 @@ is the resend path while the fill queue keeps up. An ownership read needs the
 fill write and its port's landing instead of the resend and takes no longer
 while its macros are free, so the figure for a single parked snoop (L) is 10
 cycles. A last half of an ownership read that waits for its macro adds its
-wait in the fill queue. That is bound F2 at the head, and before it 12 cycles
-for each one or two read halves ahead of it on the same macro. The snoop bound
-therefore does not hold while pipeline ops keep that macro busy in every cycle
-and read halves queue on it (three halves ahead give about 49 cycles). A busy
+wait in the fill queue. While port ops keep that macro busy, the fill hold
+stops them and the wait is bound F3, at most 5 + k cycles with k halves of
+the macro ahead (three halves ahead give under 30 cycles in all). While
+snoops, completions or replays keep it busy in every cycle, only the fill
+stall pairs free it, at one or two halves per pair, and the snoop bound does
+not hold (the open cases of the fill queue section). A busy
 port and a plain request of the slice offered ahead delay the resend handshake
 by at most 7 cycles more (see the section on write resend), so a single
 waiting snoop is answered within about 17 cycles of its budget start, plus at

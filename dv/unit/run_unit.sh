@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_unit.sh : build and run the tracker and snoop engine unit tests
+# run_unit.sh : build and run the tracker, snoop and fill queue unit tests
 # =============================================================================
 set -u
 
@@ -17,11 +17,12 @@ BUILD_TIMEOUT=${HWD_BUILD_TIMEOUT:-1800}
 # A test is named alone or as name:seed, and runs on seed 1 by default.
 TRK_TESTS="orders interleave full errors chain chain_rdcurr vb_wait park resend resend16 own_read park_status write_go_i park_direct inrange rate fair reset resend_raise op_displace displace_bound random:1 random:2 random:3"
 SNP_TESTS="basic order slots sdb sdb_slot park8 park_answer victim dup dup_hold backlog rate reset random:1 random:2 random:3"
+DATA_TESTS="drain_one drain_two host_only storm random:1 random:2"
 
-UNITS="trk snp"
-declare -A DIR=([trk]=trk [snp]=snp)
-declare -A TOP=([trk]=hwd_trk_slice_tb [snp]=hwd_snoop_eng_tb)
-declare -A TESTS=([trk]="$TRK_TESTS" [snp]="$SNP_TESTS")
+UNITS="trk snp data"
+declare -A DIR=([trk]=trk [snp]=snp [data]=data)
+declare -A TOP=([trk]=hwd_trk_slice_tb [snp]=hwd_snoop_eng_tb [data]=hwd_fill_queue_tb)
+declare -A TESTS=([trk]="$TRK_TESTS" [snp]="$SNP_TESTS" [data]="$DATA_TESTS")
 
 KNOWN="$ROOT/dv/unit/known_issues.txt"
 
@@ -52,8 +53,9 @@ build() {
   echo $? > "$out/build.rc"
 }
 
-# both units at once, the jobs shared between them
-build_jobs=$(( JOBS / 2 ))
+# every unit at once, the jobs shared between them
+unit_count=$(echo $UNITS | wc -w)
+build_jobs=$(( JOBS / unit_count ))
 [ "$build_jobs" -lt 1 ] && build_jobs=1
 for unit in $UNITS; do
   build "$unit" "$build_jobs" &

@@ -27,6 +27,7 @@ module hwd_data_array
   output logic         [NumDataLanes-1:0]       fill_done_valid_o,
   output fill_done_t   [NumDataLanes-1:0]       fill_done_o,
   output logic                                  fill_stall_o,
+  output logic                                  fill_hold_o,
 
   // commit buffer
   input  logic         [NumPorts-1:0]           resend_valid_i,
@@ -122,6 +123,7 @@ module hwd_data_array
   logic       [NumDataLanes-1:0] fill_write;
   fill_half_t [NumDataLanes-1:0] fill_half;
   logic       [NumWays-1:0]      way_busy;
+  logic       [NumWays-1:0]      way_port_busy;
   logic                          host_load_q;
   logic       [NumDataLanes-1:0] host_busy;
   trk_idx_t                      host_load_idx_q;
@@ -138,12 +140,14 @@ module hwd_data_array
     .fill_ready_o  (fill_ready_o),
     .fill_i        (fill_i),
     .busy_i        (way_busy),
+    .port_busy_i   (way_port_busy),
     .host_busy_i   (host_busy),
     .write_valid_o (fill_write),
     .write_o       (fill_half),
     .done_valid_o  (fill_done_valid_o),
     .done_o        (fill_done_o),
-    .stall_o       (fill_stall_o)
+    .stall_o       (fill_stall_o),
+    .hold_o        (fill_hold_o)
   );
 
   // ===========================================================================
@@ -308,6 +312,14 @@ module hwd_data_array
   end
 
   assign way_busy = op_way_hit | wb_way_hit;
+
+  // Ops a port request or flush op can leave at T2. A read replay looks the
+  // same as a port read here, which only sets a hold that cannot help.
+  logic op_port_kind;
+
+  assign op_port_kind  = (op_i.op == DataMerge) || (op_i.dst == DstPort) || (op_i.dst == DstVictim)
+                         || ((op_i.op == DataWrite) && !op_i.use_commit);
+  assign way_port_busy = (op_port_kind ? op_way_hit : '0) | wb_way_hit;
 
   // ===========================================================================
   // Macros
@@ -501,6 +513,17 @@ module hwd_data_array
   `HWD_ASSERT(a_host_line_lane,
               op_valid_i && op_i.use_commit && (op_i.op == DataWrite) && !(&op_be)
               |-> host_line == host_model_rd_q, clk_i, rst_ni)
+`endif
+
+  // The arbiter sees the hold at A, two cycles ahead of T2. Port writes,
+  // evictions and flush reads are the port and flush ops that T2 can tell.
+`ifndef SYNTHESIS
+  logic port_op;
+
+  assign port_op = op_valid_i && ((op_i.op == DataMerge) || (op_i.dst == DstVictim) ||
+                                  ((op_i.op == DataWrite) && !op_i.use_commit));
+
+  `HWD_ASSERT(a_hold_port_free, $past(fill_hold_o, 2) |-> !port_op, clk_i, rst_ni)
 `endif
 
   `HWD_COVER(c_commit_all_full, &commit_full_q, clk_i, rst_ni)

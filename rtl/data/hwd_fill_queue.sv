@@ -7,7 +7,9 @@ module hwd_fill_queue
 #(
   parameter int unsigned Depth     = 4,
   parameter int unsigned StallWait = 4,
-  parameter int unsigned PairGap   = 12
+  parameter int unsigned PairGap   = 12,
+  parameter int unsigned HoldLimit = 12,
+  parameter int unsigned HoldRest  = 4
 ) (
   input  logic                                clk_i,
   input  logic                                rst_ni,
@@ -19,14 +21,16 @@ module hwd_fill_queue
 
   // macro and host half array writes
   input  logic       [NumWays-1:0]            busy_i,
+  input  logic       [NumWays-1:0]            port_busy_i,
   input  logic       [NumDataLanes-1:0]       host_busy_i,
   output logic       [NumDataLanes-1:0]       write_valid_o,
   output fill_half_t [NumDataLanes-1:0]       write_o,
 
-  // written halves and stall request
+  // written halves, stall request and port hold
   output logic       [NumDataLanes-1:0]       done_valid_o,
   output fill_done_t [NumDataLanes-1:0]       done_o,
-  output logic                                stall_o
+  output logic                                stall_o,
+  output logic                                hold_o
 );
 
   `include "hwd_assert.svh"
@@ -34,6 +38,8 @@ module hwd_fill_queue
   localparam int unsigned AgeW   = 5;
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned GapW   = $clog2(PairGap);
+  localparam int unsigned RunW   = $clog2(HoldLimit + 1);
+  localparam int unsigned RestW  = $clog2(HoldRest);
 
   localparam logic [AgeW-1:0] AgeMax   = '1;
   localparam logic [AgeW-1:0] AgeStall = AgeW'(StallWait);
@@ -56,14 +62,20 @@ module hwd_fill_queue
   logic       [GapW-1:0]                     gap_q;
   logic                                      stall_want;
   logic                                      stall_start;
+  logic       [NumDataLanes-1:0][CountW-1:0] count;
+  logic                                      port_wait;
+  logic                                      lane_backed;
+  logic                                      hold_q;
+  logic                                      hold_d;
+  logic                                      hold_want;
+  logic       [RunW-1:0]                     hold_run_q;
+  logic       [RestW-1:0]                    hold_rest_q;
 
   // ===========================================================================
   // Lane queues
   // ===========================================================================
 
   for (genvar l = 0; l < NumDataLanes; l++) begin : g_lane
-    logic [CountW-1:0] count;
-
     hwd_fifo #(
       .Depth (Depth),
       .T     (fill_half_t)
@@ -76,11 +88,11 @@ module hwd_fill_queue
       .pop_valid_o  (head_valid[l]),
       .pop_ready_i  (write[l]),
       .pop_o        (head[l]),
-      .count_o      (count)
+      .count_o      (count[l])
     );
 
     `HWD_ASSERT_STABLE(a_fill_in_held, fill_valid_i[l], fill_ready_o[l], fill_i[l], clk_i, rst_ni)
-    `HWD_ASSERT(a_fill_count, count <= CountW'(Depth), clk_i, rst_ni)
+    `HWD_ASSERT(a_fill_count, count[l] <= CountW'(Depth), clk_i, rst_ni)
     `HWD_ASSERT(a_host_head_wait, head_valid[l] && head[l].write && !write[l] |->
                 age_q[l] < HostWaitMax, clk_i, rst_ni)
     `HWD_ASSERT(a_read_head_wait, head_valid[l] && !head[l].write && !write[l] |->
@@ -177,6 +189,54 @@ module hwd_fill_queue
   assign stall_o = stall_q;
 
   // ===========================================================================
+  // Port hold
+  // ===========================================================================
+
+  // Only port requests and flush ops are held, so the hold costs no snoop or
+  // completion a grant. It starts only when a port op took the waiting head's
+  // macro, and outlasts the wait while a read head has halves behind it, so
+  // those find their macros already free of port ops. Every run is at most
+  // HoldLimit cycles long and is followed by HoldRest clear cycles, which
+  // keeps the ports going when snoops hold the macro instead.
+  always_comb begin
+    port_wait   = 1'b0;
+    lane_backed = 1'b0;
+    for (int l = 0; l < NumDataLanes; l++) begin
+      if (head_valid[l] && !head[l].write && !write[l] && port_busy_i[head[l].way]) begin
+        port_wait = 1'b1;
+      end
+      if (head_valid[l] && !head[l].write && (count[l] >= CountW'(2))) begin
+        lane_backed = 1'b1;
+      end
+    end
+  end
+
+  assign hold_want = port_wait || (hold_q && lane_backed);
+  assign hold_d    = hold_want && (hold_rest_q == '0) && (hold_run_q != RunW'(HoldLimit));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q      <= 1'b0;
+      hold_run_q  <= '0;
+      hold_rest_q <= '0;
+    end else begin
+      hold_q <= hold_d;
+      if (hold_d) begin
+        hold_run_q <= hold_run_q + 1'b1;
+      end else begin
+        hold_run_q <= '0;
+      end
+      if (hold_q && !hold_d) begin
+        hold_rest_q <= RestW'(HoldRest - 1);
+      end else if (hold_rest_q != '0) begin
+        hold_rest_q <= hold_rest_q - 1'b1;
+      end
+    end
+  end
+
+  assign hold_o = hold_q;
+
+  // ===========================================================================
   // Written halves
   // ===========================================================================
 
@@ -219,6 +279,8 @@ module hwd_fill_queue
   `HWD_COVER(c_host_same_half, write[0] && write[1] && head[0].write && head[1].write &&
              (head[0].half == head[1].half), clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
+  `HWD_ASSERT_KNOWN(a_hold_known, hold_o, clk_i, rst_ni)
+  `HWD_ASSERT(a_hold_limits, HoldLimit >= 2 * Depth + 4 && HoldRest >= 2, clk_i, rst_ni)
 
   // stall history
 `ifndef SYNTHESIS
@@ -233,6 +295,61 @@ module hwd_fill_queue
   end
 
   `HWD_ASSERT(a_stall_rate, $countones({stall_hist_q, stall_q}) <= 2, clk_i, rst_ni)
+
+  // hold window
+  localparam int unsigned HoldWindow = HoldLimit + HoldRest;
+
+  logic [HoldWindow-2:0] hold_hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_hist_q <= '0;
+    end else begin
+      hold_hist_q <= {hold_hist_q[HoldWindow-3:0], hold_q};
+    end
+  end
+
+  `HWD_ASSERT(a_hold_window, $countones({hold_hist_q, hold_q}) <= HoldLimit, clk_i, rst_ni)
+
+  // Port part of the drain bound. A head counts the cycles in which a port
+  // op took its macro before the hold could act. A head that a snoop,
+  // completion or replay kept waiting is outside the bound and left out. A
+  // port-kind op at T2 two cycles into an acting hold can only be a replay,
+  // while in the first such cycle it may be the write-back of a merge.
+  localparam int unsigned PortWaitMax = HoldRest;
+
+  logic [NumDataLanes-1:0][AgeW-1:0] port_count_q;
+  logic [NumDataLanes-1:0]           other_wait_q;
+
+  for (genvar l = 0; l < NumDataLanes; l++) begin : g_drain_check
+    logic waiting;
+    logic counted;
+    logic other;
+
+    assign waiting = head_valid[l] && !head[l].write && !write[l] && busy_i[head[l].way];
+    assign counted = waiting && port_busy_i[head[l].way] && !hold_hist_q[1];
+    assign other   = waiting && (!port_busy_i[head[l].way] || (hold_hist_q[1] && hold_hist_q[2]));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        port_count_q[l] <= '0;
+        other_wait_q[l] <= 1'b0;
+      end else if (!head_valid[l] || write[l]) begin
+        port_count_q[l] <= '0;
+        other_wait_q[l] <= 1'b0;
+      end else begin
+        if (counted && (port_count_q[l] != AgeMax)) begin
+          port_count_q[l] <= port_count_q[l] + 1'b1;
+        end
+        if (other) begin
+          other_wait_q[l] <= 1'b1;
+        end
+      end
+    end
+
+    `HWD_ASSERT(a_drain_port_wait, !other_wait_q[l] |-> port_count_q[l] <= AgeW'(PortWaitMax),
+                clk_i, rst_ni)
+  end
   `HWD_ASSERT(a_stall_pair, stall_q && !stall_hist_q[0] |=> stall_q, clk_i, rst_ni)
   `HWD_COVER(c_stall_pair, stall_q && stall_hist_q[0], clk_i, rst_ni)
 `endif

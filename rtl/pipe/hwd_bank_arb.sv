@@ -32,6 +32,7 @@ module hwd_bank_arb
   // interlocks
   input  logic                             tag_write_i,
   input  logic                             fill_stall_i,
+  input  logic                             fill_hold_i,
 
   // landing credits
   input  logic                             credit_ret_valid_i,
@@ -127,7 +128,7 @@ module hwd_bank_arb
       end else if (trk_complete || trk_replay) begin
         grant_trk = 1'b1;
       end else begin
-        grant_rr = |rr_ok;
+        grant_rr = |rr_ok && !fill_hold_i;
       end
     end
   end

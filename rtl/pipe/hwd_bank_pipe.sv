@@ -60,6 +60,7 @@ module hwd_bank_pipe
   output logic                           host_rd_valid_o,
   output trk_idx_t                       host_rd_idx_o,
   input  logic                           fill_stall_i,
+  input  logic                           fill_hold_i,
 
   // victim buffer
   output line_addr_t                     vb_search_addr_o,
@@ -129,6 +130,7 @@ module hwd_bank_pipe
     .flush_set_i        (flush_set_i),
     .tag_write_i        (tag_write),
     .fill_stall_i       (fill_stall_i),
+    .fill_hold_i        (fill_hold_i),
     .credit_ret_valid_i (credit_ret_valid),
     .credit_ret_port_i  (credit_ret_port),
     .land_pop_i         (land_pop_i),
@@ -376,6 +378,8 @@ module hwd_bank_pipe
               |-> t2_op_q.trk != trk_dpark_o.idx, clk_i, rst_ni)
   `HWD_ASSERT(a_two_parks_apart, trk_dpark_valid_o && trk_park_valid_o
               |-> trk_dpark_o.slot != trk_park_o.slot, clk_i, rst_ni)
+  `HWD_ASSERT(a_fill_hold_no_port, $past(fill_hold_i, 2) && t2_valid_q
+              |-> (t2_op_q.kind != OpPort) && (t2_op_q.kind != OpFlush), clk_i, rst_ni)
   `HWD_ASSERT(a_owned_commit_loaded,
               t2_valid_q && (t2_op_q.kind == OpComplete) && t2_op_q.owned_replay
               && !t2_op_q.full |-> host_loaded_q[t2_op_q.trk], clk_i, rst_ni)

@@ -166,6 +166,7 @@ module hwd_dcoh
   logic         [NumBanks-1:0][NumDataLanes-1:0]               fill_done_valid;
   fill_done_t   [NumBanks-1:0][NumDataLanes-1:0]               fill_done;
   logic         [NumBanks-1:0]                                 fill_stall;
+  logic         [NumBanks-1:0]                                 fill_hold;
   logic         [NumBanks-1:0]                                 commit_loaded;
   commit_idx_t  [NumBanks-1:0]                                 commit_loaded_idx;
 
@@ -354,6 +355,7 @@ module hwd_dcoh
       .host_rd_valid_o      (host_rd_valid[b]),
       .host_rd_idx_o        (host_rd_idx[b]),
       .fill_stall_i         (fill_stall[b]),
+      .fill_hold_i          (fill_hold[b]),
       .vb_search_addr_o     (vb_search_addr[b]),
       .vb_search_i          (vb_search[b]),
       .vb_free_valid_i      (vb_free_valid[b]),
@@ -389,6 +391,7 @@ module hwd_dcoh
       .fill_done_valid_o (fill_done_valid[b]),
       .fill_done_o       (fill_done[b]),
       .fill_stall_o      (fill_stall[b]),
+      .fill_hold_o       (fill_hold[b]),
       .resend_valid_i    (bresend_line_valid[b]),
       .resend_i          (bresend_line[b]),
       .commit_loaded_o     (commit_loaded[b]),
