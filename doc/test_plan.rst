@@ -241,10 +241,8 @@ all 256 trackers                          ``race_snoop_write_load``,      ``c_al
 32 snoop slots                            ``race_snoop_queue_bank``,      ``c_snoop_slots_full``
                                           ``race_bound_bubbles``
 16 victim entries                         ``race_victim_fill_set``        ``c_victims_full``, ``c_refuse_vb_full``
-16 commit lines of a bank                 none yet (``cover_commit_full`` ``c_commit_all_full`` and
-                                          streams the last halves of      ``c_sched_commit_full`` (RTL)
-                                          20 parked writes of one bank
-                                          and does not reach it)
+16 commit lines of a bank                 ``cover_commit_reads``          ``c_commit_all_full``,
+                                                                          ``c_sched_commit_full``
 16 busy ways of a set                     ``ways_busy_banks``             ``c_refuse_ways_busy``
 chain of three or more trackers           ``race_chain``, ``coh_random``  ``c_chain_three``
 ========================================  ==============================  ========================================
@@ -381,9 +379,17 @@ write replay held by host halves at most    ``wait_replay_stream``
 16 cycles
 fill stalls, one pair in 12 cycles, and     ``wait_fill_macro``, ``fill_stall_hits``
 the read half wait at the lane head
+read half drain under the fill hold (F3),   ``wait_read_drain``, ``wait_lane_drain``, unit
+and the hold window                         tests ``drain_one``, ``drain_two``, ``storm``,
+                                            ``random``, ``host_only``
+snoop waits of the open review rows         ``wait_late_park``, ``wait_three_budgets``
+(P1, N22), listed as known issues
+queued snoops behind parked completions     ``wait_queue_parked``
+(P9) and 32 results at once                 ``wait_results_burst``
 a port's other banks not delayed by a       ``bank_block_port``, ``flush_retry_room``
 blocked bank
 ==========================================  ======================================================
 
-``wait_displaced`` does not yet reach a displacement and is a listed known
-issue, so the displaced completion bound is measured by the unit test alone.
+``wait_displaced`` displaces its plain completion only through losses to
+queued snoops. The whole loss budget of the bound, with tag writes and fill
+stalls, is reached by the unit test alone.

@@ -21,6 +21,10 @@
   localparam int CoverCommitSet0   = 150;
   localparam int CoverCommitRounds = 12;
 
+  localparam int CoverReadsRdSet   = 20;
+  localparam int CoverReadsWrSet   = 60;
+  localparam int CoverReadsRounds  = 8;
+
   localparam int CoverCopySet0     = 200;
   localparam int CoverCopyRounds   = 24;
 
@@ -454,6 +458,193 @@
   endtask
 
   // ===========================================================================
+  // Commit lines held behind parked reads
+  // ===========================================================================
+
+  // most commit lines of the bank taken and loaded at once
+  bit cover_line_watch;
+  int cover_line_busy;
+  int cover_line_loaded;
+
+  always @(posedge clk) begin
+    if (cover_line_watch) begin
+      automatic int busy   = $countones(u_dut.g_bank[CoverCommitBank].u_trk.u_sched.cb_busy_q);
+      automatic int loaded = $countones(u_dut.g_bank[CoverCommitBank].u_data.commit_full_q);
+      if (busy > cover_line_busy) cover_line_busy = busy;
+      if (loaded > cover_line_loaded) cover_line_loaded = loaded;
+    end
+  end
+
+  // Reads and partial writes to one bank get GO and their first half, and a
+  // snoop parks on every read and on most writes. The last halves of the
+  // reads arrive two per cycle, faster than the bank completes them, so
+  // parked reads stay queued ahead of the writes by age. The plain writes get
+  // their GO and the parked writes their last halves behind the reads. The
+  // writes load their commit lines one per cycle while the reads take every
+  // grant, and the plain writes never complete while an urgent op is pending.
+  task automatic cover_reads_round(int round, int reads, int parked, int plain, int gap,
+                                   int plain_at);
+    longint      rd_line[$];
+    int          rd_cqid[$];
+    h2d_req_op_e rd_op[$];
+    longint      wr_line[$];
+    int          wr_cqid[$];
+    h2d_req_op_e wr_op[$];
+    int          writes    = plain + parked;
+    int          parked_at = (reads + 1) / 2 + gap;
+    int          start_writes[NumPorts];
+    int          start_reads;
+    int          done;
+    int          rd_next;
+    int          wr_next;
+    int          go_next;
+    longint      worst = 0;
+    string       what  = $sformatf("round %0d, %0d reads, %0d parked and %0d plain writes, %s",
+                                   round, reads, parked, plain,
+                                   $sformatf("gap %0d, plain GO at %0d", gap, plain_at));
+
+    for (int p = 0; p < NumPorts; p++) start_writes[p] = race_writes_done(p);
+    start_reads = ways_reads_done();
+
+    // plain writes first in the list, then the parked ones
+    for (int i = 0; i < writes; i++) begin
+      wr_line.push_back(set_line(CoverCommitBank, CoverReadsWrSet + i, round));
+      wr_op.push_back(h2d_req_op_e'((i + round) % 3));
+      u_host.hold(wr_line[i], 1'b1);
+      write(i % NumPorts, mk(i / NumPorts, wr_line[i] * LineBytes + 8 * (1 + i % 6), 0, 3),
+            1'b0);
+    end
+    for (int k = 0; k < reads; k++) begin
+      rd_line.push_back(set_line(CoverCommitBank, CoverReadsRdSet + k, round));
+      rd_op.push_back(h2d_req_op_e'((k + round + 1) % 3));
+      u_host.hold(rd_line[k], 1'b1);
+      read(k % NumPorts, mk(k / NumPorts, rd_line[k] * LineBytes));
+    end
+
+    // GO and the first half, the plain writes both halves and no GO
+    for (int i = 0; i < writes; i++) begin
+      int c;
+      wait_head(wr_line[i], c);
+      wr_cqid.push_back(c);
+      check(u_host.jobs[c].op == D2hRdOwn,
+            $sformatf("%s: partial write to line 0x%0h did not send RdOwn", what, wr_line[i]));
+      u_host.script_grant(c, (i % 2) ? MesiM : MesiE);
+      u_host.script_half(c, 0);
+      if (i < plain) u_host.script_half(c, 1);
+      else u_host.script_go(c);
+    end
+    for (int k = 0; k < reads; k++) begin
+      int c;
+      wait_head(rd_line[k], c);
+      rd_cqid.push_back(c);
+      check(u_host.jobs[c].op == D2hRdShared,
+            $sformatf("%s: read of line 0x%0h did not send RdShared", what, rd_line[k]));
+      u_host.script_grant(c, MesiS);
+      u_host.script_go(c);
+      u_host.script_half(c, 1 - k % 2);
+    end
+    clocks(40);
+
+    // snoops park on the reads and on the parked writes
+    for (int k = 0; k < reads; k++) u_host.script_snoop(rd_line[k], rd_op[k]);
+    for (int i = plain; i < writes; i++) u_host.script_snoop(wr_line[i], wr_op[i]);
+    clocks(80);
+    for (int k = 0; k < reads; k++)
+      check(!race_answered(rd_line[k]),
+            $sformatf("%s: snoop to line 0x%0h answered before its read finished", what,
+                      rd_line[k]));
+    for (int i = plain; i < writes; i++)
+      check(!race_answered(wr_line[i]),
+            $sformatf("%s: snoop to line 0x%0h answered before its write finished", what,
+                      wr_line[i]));
+
+    // The reads alternate their last half, so the two lanes fill different macros.
+    cover_line_busy   = 0;
+    cover_line_loaded = 0;
+    cover_line_watch  = 1'b1;
+    rd_next = 0;
+    wr_next = plain;
+    go_next = 0;
+    for (int t = 0; rd_next < reads || wr_next < writes || go_next < plain; t++) begin
+      for (int l = 0; l < NumDataLanes; l++) begin
+        if (rd_next < reads) begin
+          u_host.script_half(rd_cqid[rd_next], rd_next % 2);
+          rd_next++;
+        end else if (t >= parked_at && wr_next < writes) begin
+          u_host.script_half(wr_cqid[wr_next], 1);
+          wr_next++;
+        end
+      end
+      if (t >= plain_at && go_next < plain) begin
+        u_host.script_go(wr_cqid[go_next]);
+        go_next++;
+      end
+      clocks(1);
+    end
+
+    for (int k = 0; k < reads; k++) race_wait_snoop(rd_line[k], what);
+    for (int i = plain; i < writes; i++) race_wait_snoop(wr_line[i], what);
+    cover_line_watch = 1'b0;
+    for (int k = 0; k < reads; k++) begin
+      longint latency = wait_check_snoop(rd_line[k], rd_op[k], MesiS, 1'b1, what);
+      if (latency > worst) worst = latency;
+    end
+    for (int i = plain; i < writes; i++) begin
+      longint latency = wait_check_snoop(wr_line[i], wr_op[i], MesiM, 1'b1, what);
+      if (latency > worst) worst = latency;
+    end
+
+    // every access done, the written bytes visible
+    for (int i = 0; i < writes; i++) u_host.hold(wr_line[i], 1'b0);
+    for (int k = 0; k < reads; k++) u_host.hold(rd_line[k], 1'b0);
+    wait_idle();
+    done = 0;
+    for (int p = 0; p < NumPorts; p++) done += race_writes_done(p) - start_writes[p];
+    check(done == writes, $sformatf("%s: %0d writes completed, expected %0d", what, done,
+                                    writes));
+    check(ways_reads_done() - start_reads == reads,
+          $sformatf("%s: %0d reads completed, expected %0d", what,
+                    ways_reads_done() - start_reads, reads));
+    check(race_errors() == 0, $sformatf("%s: an access completed with SLVERR", what));
+    for (int i = 0; i < plain; i++) sweep_expect_state(wr_line[i], MesiM, what);
+    for (int i = plain; i < writes; i++) race_host_copy(wr_line[i], what);
+    for (int i = 0; i < writes; i++)
+      read((i + 1) % NumPorts, mk(i / NumPorts, wr_line[i] * LineBytes));
+    wait_idle();
+    check(race_errors() == 0, $sformatf("%s: a read after the writes returned SLVERR", what));
+    $display("commit_reads: %s, %0d lines taken and %0d loaded at most, worst snoop %0d cycles",
+             what, cover_line_busy, cover_line_loaded, worst);
+  endtask
+
+  task automatic test_cover_commit_reads();
+    int plain  = CommitDepth / 4;
+    int parked = CommitDepth - plain;
+    int reads  = NumSnpSlots - parked;
+    int rounds = CoverReadsRounds;
+    int busy   = 0;
+    int loaded = 0;
+    void'($value$plusargs("COMMIT_READS=%d", reads));
+    void'($value$plusargs("COMMIT_ROUNDS=%d", rounds));
+    wait_init();
+    all_ports_quiet();
+    wait_worst        = 0;
+    wait_worst_accept = 0;
+    wait_worst_fwd    = 0;
+    for (int r = 0; r < rounds; r++) begin
+      cover_reads_round(r, reads, parked, plain, r % 4, r / 4);
+      if (cover_line_busy > busy) busy = cover_line_busy;
+      if (cover_line_loaded > loaded) loaded = cover_line_loaded;
+    end
+    $display("commit_reads: worst %0d cycles after the last half awaited (%s), limit %0d",
+             wait_worst, wait_worst_what, WaitRspLimit);
+    $display("commit_reads: at most %0d of %0d commit lines taken and %0d loaded", busy,
+             CommitDepth, loaded);
+    check(busy == CommitDepth && loaded == CommitDepth,
+          "the writes never held every commit line of the bank at once");
+    reg_expect(RegErrStatus, 0, "error log after the writes");
+  endtask
+
+  // ===========================================================================
   // Snoops on lines leaving for the victim buffer
   // ===========================================================================
 
@@ -656,10 +847,11 @@
   `HWD_TEST("cover_d2h_data_credit", test_cover_d2h_data_credit())
   `HWD_TEST("cover_err_two_classes", test_cover_err_two_classes())
   `HWD_TEST("cover_commit_full", test_cover_commit_full())
+  `HWD_TEST("cover_commit_reads", test_cover_commit_reads())
   `HWD_TEST("cover_victim_copy", test_cover_victim_copy())
   `HWD_TEST("cover_victim_sweep", test_cover_victim_sweep())
 
   localparam string CoverTestNames = {
     " cover_flush_range_busy cover_d2h_data_credit cover_err_two_classes cover_commit_full",
-    " cover_victim_copy cover_victim_sweep "
+    " cover_commit_reads cover_victim_copy cover_victim_sweep "
   };

@@ -629,13 +629,18 @@
 
   localparam int DispBank   = 1;
   localparam int DispUrgent = 16;
+  localparam int DispFirst  = 8;
   localparam int DispIdle   = 6;
-  localparam int DispRounds = 12;
+  localparam int DispRounds = 24;
+  localparam int DispGroups = 3;
 
   // A displaced completion is granted within 19 cycles of its first
   // displacement while its bank's snoop queue holds 8 snoops or fewer
   // (microarchitecture, displaced completions).
   localparam int DispLimit = 19;
+
+  // fewest displaced completions a run must measure
+  localparam int DispReach = DispRounds / 2;
 
   // The bound is stated at the tracker op handshake of the bank, so the
   // monitor watches that handshake inside the block.
@@ -652,6 +657,7 @@
   int     disp_worst;
   int     disp_worst_lost;
   int     disp_relost;
+  int     disp_lost_total;
 
   always @(posedge clk) begin
     if (disp_watch) begin
@@ -669,6 +675,7 @@
               disp_void++;
             end else begin
               disp_count++;
+              disp_lost_total += disp_lost;
               if (disp_lost > 0) disp_relost++;
               if (waited > disp_worst) begin
                 disp_worst      = waited;
@@ -694,32 +701,40 @@
     end
   end
 
-  // Writes with parked snoops finish one per cycle and become urgent
-  // completions, a read miss of the same bank finishes around the start of
-  // the run, and snoops to idle lines wait in the bank's queue, so the read's
-  // plain completion loses offers to snoops and is displaced. The read's
-  // halves and the idle snoops move through the run from round to round.
+  // The slice picks a plain completion only in a cycle without a pending
+  // urgent one, and displaces it only when it loses an offer just as an
+  // urgent one becomes pending. An unbroken run of urgent completions keeps
+  // the read waiting until the run has drained, so the writes' last halves
+  // come in two runs split by a gap of one or two cycles. The read finishes
+  // during the first run, the idle snoops queue behind it, and at the gap
+  // the read is offered, loses to a queued snoop and is displaced by the
+  // first completion of the second run.
   task automatic disp_round(int round);
     longint      line[DispUrgent];
     int          cqid[DispUrgent];
     h2d_req_op_e op[DispUrgent];
+    int          half_at[DispUrgent];
     longint      idle[DispIdle];
     h2d_req_op_e idle_op[DispIdle];
-    longint      plain_line = set_line(DispBank, 140, round);
+    int          group      = round % DispGroups;
+    longint      plain_line = set_line(DispBank, 140 + group, round);
     int          plain;
-    int          plain_at   = 2 * (round % 6) - 2;
-    int          idle_at    = plain_at + (round / 6) * 2 - 1;
-    string       what       = $sformatf("round %0d, read halves at %0d, idle snoops from %0d",
-                                        round, plain_at, idle_at);
+    int          gap        = 1 + round % 2;
+    int          plain_at   = 1 + (round / 2) % 4;
+    int          idle_at    = 1 + (round / 8) % 3;
+    string       what       = $sformatf("round %0d, gap %0d, read halves at %0d, %s %0d", round,
+                                        gap, plain_at, "idle snoops from", idle_at);
 
+    // each group of sets takes every third round, so no set fills its ways
     for (int i = 0; i < DispUrgent; i++) begin
-      line[i] = set_line(DispBank, 80 + i, round);
-      op[i]   = h2d_req_op_e'((i + round + seed) % 3);
+      line[i]    = set_line(DispBank, 40 + 20 * group + i, round);
+      op[i]      = h2d_req_op_e'((i + round + seed) % 3);
+      half_at[i] = (i < DispFirst) ? i : i + gap;
       u_host.hold(line[i], 1'b1);
       write(i % NumPorts, mk(i % 16, line[i] * LineBytes + 8 * (1 + i % 6), 0, 3), 1'b0);
     end
     for (int j = 0; j < DispIdle; j++) begin
-      idle[j]    = set_line(DispBank, 160 + j, round);
+      idle[j]    = set_line(DispBank, 160 + 8 * group + j, round);
       idle_op[j] = h2d_req_op_e'((j + round) % 3);
     end
     u_host.hold(plain_line, 1'b1);
@@ -743,15 +758,16 @@
       check(!race_answered(line[i]), $sformatf("%s: snoop to line 0x%0h answered early", what,
                                                 line[i]));
 
-    // last halves one per cycle, with the read and the idle snoops among them
-    for (int t = -4; t < DispUrgent + 2 * DispIdle; t++) begin
-      if (t >= 0 && t < DispUrgent) u_host.script_half(cqid[t], 1);
+    // two runs of last halves, with the read and the idle snoops in the first
+    for (int t = 0; t <= DispUrgent + gap; t++) begin
+      for (int i = 0; i < DispUrgent; i++)
+        if (half_at[i] == t) u_host.script_half(cqid[i], 1);
       if (t == plain_at) begin
         u_host.script_half(plain, 0);
         u_host.script_half(plain, 1);
       end
-      if (t >= idle_at && t < idle_at + 2 * DispIdle && (t - idle_at) % 2 == 0)
-        u_host.script_snoop(idle[(t - idle_at) / 2], idle_op[(t - idle_at) / 2]);
+      if (t >= idle_at && t < idle_at + DispIdle)
+        u_host.script_snoop(idle[t - idle_at], idle_op[t - idle_at]);
       clocks(1);
     end
     for (int i = 0; i < DispUrgent; i++) race_wait_snoop(line[i], what);
@@ -777,17 +793,22 @@
     disp_worst      = 0;
     disp_worst_lost = 0;
     disp_relost     = 0;
+    disp_lost_total = 0;
     disp_open_q     = 1'b0;
     disp_waiting    = 1'b0;
     disp_watch      = 1'b1;
     for (int r = 0; r < DispRounds; r++) disp_round(r);
     disp_watch = 1'b0;
-    $display("%s: %0d displaced completions measured (%0d lost an offer again), %0d %s",
-             "wait_displaced", disp_count, disp_relost, disp_void,
+    $display("%s: %0d displaced completions measured in %0d rounds, %0d %s",
+             "wait_displaced", disp_count, DispRounds, disp_void,
              "left out for a snoop backlog");
+    $display("%s: %0d later offers lost, by %0d of the displaced completions",
+             "wait_displaced", disp_lost_total, disp_relost);
     $display("wait_displaced: worst %0d cycles from displacement to grant (%0d offers lost), %s",
              disp_worst, disp_worst_lost, $sformatf("limit %0d", DispLimit));
-    check(disp_count > 0, "wait_displaced: no plain completion was displaced and measured");
+    check(disp_count >= DispReach,
+          $sformatf("wait_displaced: %0d displaced completions measured, at least %0d expected",
+                    disp_count, DispReach));
     check(disp_relost > 0, "wait_displaced: no displaced completion lost a later offer");
   endtask
 
