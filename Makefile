@@ -113,7 +113,7 @@ pnr:
 # -----------------------------------------------------------------------------
 
 gls:
-	HWD_PNR_BUILD=$(BUILD)/pnr bash syn/run_gls.sh $(BUILD)/gls
+	bash syn/run_gls.sh $(BUILD)/gls
 
 clean:
 	rm -rf $(BUILD)

@@ -27,16 +27,23 @@ fail() {
   exit 1
 }
 
-# Passes only on the testbench's own pass line with no failure line.
+# Passes only on the testbench's own pass line with no failure line, after
+# a simulator that ended by itself with exit code 0.
 verdict() {
-  local log=$1 seconds=$2
+  local log=$1 seconds=$2 status=$3
+  [ "$status" -ne 124 ] || fail "time-out after $seconds s, see $log"
   if grep -q "^GLS FAIL" "$log" || ! grep -q "^GLS PASS" "$log"; then
     tail -n 20 "$log"
     fail "$(grep -m 1 "^GLS FAIL" "$log" || echo "no pass line, see $log")"
   fi
+  [ "$status" -eq 0 ] || fail "the simulator exited with code $status, see $log"
   grep "^GLS" "$log"
   echo "run_gls: simulation took $seconds s"
 }
+
+# Every simulation ends at the wall-clock limit (HWD_GLS_TIMEOUT, default
+# 3600 s), which counts as a failure.
+timeout_s=${HWD_GLS_TIMEOUT:-3600}
 
 # =============================================================================
 # Testbench on the RTL
@@ -55,8 +62,9 @@ if [ $mode = rtl ]; then
   }
   echo "run_gls: testbench built in $(( $(date +%s) - start )) s"
   start=$(date +%s)
-  "$build/obj/Vhwd_gls_tb" > "$build/sim.log" 2>&1 || true
-  verdict "$build/sim.log" $(( $(date +%s) - start ))
+  status=0
+  timeout "$timeout_s" "$build/obj/Vhwd_gls_tb" > "$build/sim.log" 2>&1 || status=$?
+  verdict "$build/sim.log" $(( $(date +%s) - start )) $status
   exit 0
 fi
 
@@ -72,25 +80,51 @@ cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=$(ls "$cells"/*RVT*.v 2>/dev/null) || fail "no cell models in $cells"
 [ -f "$cells/empty.v" ] || fail "no $cells/empty.v"
 
-# Every Icarus compile and run is capped in memory (HWD_GLS_MEM_GB, default 6),
+# shellcheck source=units.sh
+source "$root/syn/units.sh"
+
+# Each Icarus compile and run is capped in memory (HWD_GLS_MEM_GB, default 6),
 # so that a machine too small for a netlist ends the run and not others.
 memory_kb=$(( ${HWD_GLS_MEM_GB:-6} * 1024 * 1024 ))
+
+# arguments: work folder, testbench top, then the sources
+icarus_run() {
+  local work=$1 top=$2 start status=0
+  shift 2
+  mkdir -p "$work"
+  start=$(date +%s)
+  ( ulimit -v $memory_kb
+    iverilog -g2012 -s "$top" -o "$work/sim.vvp" "$@" ) > "$work/compile.log" 2>&1 || {
+    grep -v "sorry: ifnone" "$work/compile.log" | tail -n 20
+    fail "Icarus could not compile $top, see $work/compile.log"
+  }
+  echo "run_gls: Icarus compile took $(( $(date +%s) - start )) s"
+  start=$(date +%s)
+  ( ulimit -v $memory_kb
+    timeout "$timeout_s" vvp -n "$work/sim.vvp" ) > "$work/sim.log" 2>&1 || status=$?
+  verdict "$work/sim.log" $(( $(date +%s) - start )) $status
+}
+
 small_synth() {
   VERILOG_DEFINES=-DHWD_SMALL bash "$root/syn/synth_unit.sh" "$@"
 }
 
-# Each unit is synthesized in the small configuration, or its netlist is
-# taken from the make pnr build folder (HWD_PNR_BUILD) when that holds one.
-# The path is left in netlist.
+# Copy 0 of a unit is synthesized at the small size in its own work folder,
+# whose input key keeps a netlist only while its sources are unchanged. The
+# path is left in netlist.
 unit_netlist() {
-  local unit=$1
-  shift
-  netlist=${HWD_PNR_BUILD:-$build/none}/$unit/results/asap7/$unit/base/1_2_yosys.v
-  if [ ! -s "$netlist" ]; then
-    small_synth "$build/units/$unit" "$unit" "$@" || fail "synthesis of $unit failed"
-    netlist=$build/units/$unit/results/asap7/$unit/base/1_2_yosys.v
+  local unit=$1 entry params=() work=$build/units/$1
+  for entry in $hwd_units; do
+    [ "${entry%%=*}" = "$unit" ] || continue
+    [ "$entry" = "$unit" ] || params=("${entry#*=}=0")
+    small_synth "$work" "$unit" "${params[@]}" || fail "synthesis of $unit failed"
+    netlist=$work/results/asap7/$unit/base/1_2_yosys.v
     [ -s "$netlist" ] || fail "no netlist of $unit"
-  fi
+    echo "run_gls: $unit${params[0]:+ (${params[0]})} netlist $netlist," \
+      "inputs $(cut -c 1-16 "$work/inputs.sha")"
+    return 0
+  done
+  fail "$unit is not in the unit list"
 }
 
 # =============================================================================
@@ -98,26 +132,16 @@ unit_netlist() {
 # =============================================================================
 
 # The testbench of each unit starts from X, holds every input at 0 through
-# reset and checks every control output bit.
-units=${HWD_GLS_UNITS:-"hwd_trk_slice:BankId=0 hwd_bank_pipe:BankId=0 hwd_snoop_eng hwd_victim_buf
-  hwd_chan_ctrl hwd_axi_port:PortId=0 hwd_data_array:BankId=0"}
-for entry in $units; do
-  unit=${entry%%:*}
-  params=()
-  [ "$entry" = "$unit" ] || params=("${entry#*:}")
-  unit_netlist "$unit" "${params[@]}"
-  echo "run_gls: $unit netlist $netlist"
+# reset and checks every control output bit. HWD_GLS_UNITS selects units of
+# the list by name.
+units=${HWD_GLS_UNITS:-$(for entry in $hwd_units; do echo "${entry%%=*}"; done)}
+for unit in $units; do
+  unit_netlist "$unit"
   mkdir -p "$build/reset/$unit"
   python3 "$root/dv/gls/unit_tb.py" "$netlist" "$unit" "$build/reset/$unit/tb.sv" ||
     fail "no testbench for $unit"
-  start=$(date +%s)
-  ( ulimit -v $memory_kb
-    iverilog -g2012 -s hwd_gls_unit_tb -o "$build/reset/$unit/tb.vvp" "$build/reset/$unit/tb.sv" \
-      "$netlist" $models "$cells/empty.v" ) > "$build/reset/$unit/compile.log" 2>&1 ||
-    fail "Icarus could not compile $unit, see $build/reset/$unit/compile.log"
-  ( ulimit -v $memory_kb
-    vvp -n "$build/reset/$unit/tb.vvp" ) > "$build/reset/$unit/sim.log" 2>&1 || true
-  verdict "$build/reset/$unit/sim.log" $(( $(date +%s) - start ))
+  icarus_run "$build/reset/$unit" hwd_gls_unit_tb "$build/reset/$unit/tb.sv" "$netlist" \
+    $models "$cells/empty.v"
 done
 
 # =============================================================================
@@ -150,8 +174,11 @@ for unit in $swap; do
   echo "$netlist" >> "$top/rtl/hwd_dcoh.f.in"
 done
 
-# Cell models
-printf '%s\n' $models "$cells/empty.v" >> "$top/rtl/hwd_dcoh.f.in"
+# Cell models, with the library's sequential cells replaced for Verilator
+seq_models=$(printf '%s\n' $models | grep '_SEQ_') || fail "no sequential cell models in $cells"
+[ "$(echo "$seq_models" | wc -l)" -eq 1 ] || fail "more than one sequential cell file in $cells"
+printf '%s\n' $models | grep -v '_SEQ_' >> "$top/rtl/hwd_dcoh.f.in"
+printf '%s\n' "$root/dv/gls/hwd_gls_seq_cells.v" "$cells/empty.v" >> "$top/rtl/hwd_dcoh.f.in"
 mv "$top/rtl/hwd_dcoh.f.in" "$top/rtl/hwd_dcoh.f"
 
 # Build and run
@@ -196,12 +223,11 @@ if [ "${HWD_GLS_TOP:-0}" != 1 ]; then
   exit 0
 fi
 
-# The work folder holds only this configuration, so its reuse key, which
-# leaves out the define, still names the right netlist.
 start=$(date +%s)
 small_synth "$build/synth" hwd_dcoh || fail "synthesis failed"
 netlist=$build/synth/results/asap7/hwd_dcoh/base/1_2_yosys.v
 [ -s "$netlist" ] || fail "no netlist at $netlist"
+echo "run_gls: hwd_dcoh netlist $netlist, inputs $(cut -c 1-16 "$build/synth/inputs.sha")"
 
 # The netlist is simulated as written, one file of standard cell modules
 # that Icarus elaborates into one flat design. Flattening it in Yosys first
@@ -224,15 +250,4 @@ echo "run_gls: ${#macro_models[@]} macro types in the netlist"
 # Icarus run
 # =============================================================================
 
-start=$(date +%s)
-( ulimit -v $memory_kb
-  iverilog -g2012 -s hwd_gls_tb -o "$build/gls.vvp" "$tb" "$netlist" "${macro_models[@]}" \
-    $models "$cells/empty.v" ) > "$build/compile.log" 2>&1 || {
-  grep -v "sorry: ifnone" "$build/compile.log" | tail -n 20
-  fail "Icarus could not compile the netlist, see $build/compile.log"
-}
-echo "run_gls: Icarus compile took $(( $(date +%s) - start )) s"
-start=$(date +%s)
-( ulimit -v $memory_kb
-  vvp -n "$build/gls.vvp" ) > "$build/sim.log" 2>&1 || true
-verdict "$build/sim.log" $(( $(date +%s) - start ))
+icarus_run "$build/block" hwd_gls_tb "$tb" "$netlist" "${macro_models[@]}" $models "$cells/empty.v"

@@ -15,20 +15,19 @@ done
 
 export HWD_ROOT=$root
 export VERILOG_DEFINES=-DHWD_SMALL
-HWD_SYN_FILES=$(grep -v '^+incdir' "$root/rtl/hwd_dcoh.f" | envsubst | tr '\n' ' ')
+# shellcheck source=units.sh
+source "$root/syn/units.sh"
+HWD_SYN_FILES=$(hwd_syn_files)
 export HWD_SYN_FILES
-
-# units, with the copy laid out for those the top instantiates per bank or port
-units="hwd_trk_slice:BankId=0 hwd_bank_pipe:BankId=0 hwd_snoop_eng hwd_victim_buf
-       hwd_chan_ctrl hwd_axi_port:PortId=0 hwd_data_array:BankId=0"
 
 # =============================================================================
 # One unit
 # =============================================================================
 
+# Copy 0 is laid out for the units that the top instantiates per bank or port.
 layout() {
-  local unit=${1%%:*} params=""
-  [ "$1" = "$unit" ] || params=${1#*:}
+  local unit=${1%%=*} params=""
+  [ "$1" = "$unit" ] || params="${1#*=} 0"
   local work=$build/$unit start=$(date +%s)
   local flow=(make -C "$FLOW_HOME" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
               DESIGN_NAME="$unit" WORK_HOME="$work" SYNTH_HIERARCHICAL=0)
@@ -52,10 +51,10 @@ export build root
 # All units, then the figures of each
 # =============================================================================
 
-printf '%s\n' $units | xargs -P "${HWD_PNR_RUNS:-2}" -I{} bash -c 'layout {}' || true
+printf '%s\n' $hwd_units | xargs -P "${HWD_PNR_RUNS:-2}" -I{} bash -c 'layout {}' || true
 status=0
-for entry in $units; do
-  unit=${entry%%:*}
+for entry in $hwd_units; do
+  unit=${entry%%=*}
   echo "== $unit"
   python3 "$root/syn/pnr_report.py" "$build/$unit/logs/asap7/$unit/base" \
     "$build/$unit/reports/asap7/$unit/base" || status=1

@@ -23,9 +23,8 @@ libs="$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $lib_dir/asap7sc7p5t_INV
       $lib_dir/fakeregfile_128x64.lib $lib_dir/fakeregfile_64x64.lib"
 export libs
 
-# units of the top and the parameter that tells their copies apart
-units="hwd_axi_port=PortId hwd_bank_pipe=BankId hwd_data_array=BankId hwd_trk_slice=BankId
-       hwd_victim_buf hwd_snoop_eng hwd_chan_ctrl"
+# shellcheck source=units.sh
+source "$root/syn/units.sh"
 
 netlist_of() {
   echo "$1/results/asap7/$2/base/1_2_yosys.v"
@@ -49,7 +48,7 @@ else
 
   blackboxes=""
   copies=()
-  for unit in $units; do
+  for unit in $hwd_units; do
     module=${unit%%=*}
     blackboxes="$blackboxes $module"
     if [ "$module" = "$unit" ]; then
@@ -106,7 +105,7 @@ else
 
   # bind each unit instance of the top to the netlist of its copy
   python3 "$root/syn/rebind.py" "$(netlist_of "$build/top" hwd_dcoh)" "$build/netlists/hwd_dcoh.v" \
-    $units > "$build/bindings.txt" || exit 1
+    $hwd_units > "$build/bindings.txt" || exit 1
   expected=$(for copy in "${copies[@]}"; do set -- $copy; echo "$1"; done | sort)
   [ "$(cut -d' ' -f1 "$build/bindings.txt" | sort)" = "$expected" ] || {
     echo "run_synth: the unit instances do not match the unit netlists" >&2

@@ -26,7 +26,10 @@ export HWD_ROOT=$root
 export DESIGN_NAME=$design
 export VERILOG_TOP_PARAMS=${params# }
 export SYNTH_BLACKBOXES=${blackboxes# }
-HWD_SYN_FILES=$(grep -v '^+incdir' "$root/rtl/hwd_dcoh.f" | envsubst | tr '\n' ' ')
+export VERILOG_DEFINES=${VERILOG_DEFINES:-}
+# shellcheck source=units.sh
+source "$root/syn/units.sh"
+HWD_SYN_FILES=$(hwd_syn_files)
 export HWD_SYN_FILES
 
 # The top is flattened at once, because the hierarchy pass of the flow
@@ -37,21 +40,22 @@ netlist=$work/results/asap7/$design/base/1_2_yosys.v
 
 # input key
 # The netlist is reused only when the RTL it elaborates, the flow settings,
-# this script, the parameters and the Yosys version are all unchanged. A
-# unit elaborates only its own folder, the shared package, the common cells
-# and the macros, so a change in another unit leaves its netlist in place.
+# these scripts, the parameters, the defines and the Yosys version are all
+# unchanged. A unit elaborates only its own folder, the shared package, the
+# common cells and the macros, so a change in another unit leaves its netlist
+# in place.
 home=$(dirname "$(grep -l "^module $design\b" "$root"/rtl/*/*.sv)")
 [ -d "$home" ] || { echo "synth_unit: no source of module $design" >&2; exit 1; }
 key_dirs=("$root/rtl")
 [ -n "$SYNTH_BLACKBOXES" ] || key_dirs=("$root/rtl/pkg" "$root/rtl/common" "$root/rtl/macros" "$home")
 key=$(
   {
-    echo "$design|$VERILOG_TOP_PARAMS|$SYNTH_BLACKBOXES"
+    echo "$design|$VERILOG_TOP_PARAMS|$SYNTH_BLACKBOXES|$VERILOG_DEFINES"
     yosys -V
     cat "$root/rtl/hwd_dcoh.f"
     find "${key_dirs[@]}" -type f | sort | xargs cat
     cat "$root/syn/config.mk" "$root/syn/canonicalize.tcl" \
-        "$root/syn/constraints.sdc" "$root/syn/synth_unit.sh"
+        "$root/syn/constraints.sdc" "$root/syn/synth_unit.sh" "$root/syn/units.sh"
   } | sha256sum | cut -d' ' -f1
 )
 if [ -f "$netlist" ] && [ "$(cat "$work/inputs.sha" 2>/dev/null)" = "$key" ]; then
