@@ -45,7 +45,7 @@ done
 rows=$(grep -v '^#' "$here/mutants.tsv" | tail -n +2 | grep -v '^$')
 [ -n "$rows" ] || fail "the mutant table has no rows"
 bad=$(echo "$rows" | awk -F'\t' 'NF != 7 || $1 !~ /^m[0-9]+$/ ||
-  $7 !~ /^(top|trk|snp):[a-z0-9_]+:[0-9]+$/ { print $1 }')
+  $7 !~ /^(top|trk|snp|data):[a-z0-9_]+:[0-9]+$/ { print $1 }')
 [ -z "$bad" ] || fail "malformed table rows: $bad"
 
 # Each line of a waiver or proof list names a row and gives a reason.
