@@ -43,7 +43,10 @@ clock on ASAP7.
   lines per bank, of which trackers without a parked snoop hold at most
   four.
 - Fill writes that wait for a busy data macro take pipeline bubbles in
-  pairs, at most one pair in any 12 cycles.
+  pairs, at most one pair in any 12 cycles. A read half that a port op keeps
+  from its macro sets the fill hold, which stops the bank's port requests and
+  flush ops for at most 12 cycles at a time, with 4 clear cycles after each
+  run, so the half is written within 5 + k cycles with k halves ahead of it.
 - A tracker op stage of two always-loading registers, so the bank grant
   reaches no load enable. Trackers that have a parked snoop are served
   oldest first, by the cycle in which they hold both their last GO or half
@@ -84,13 +87,13 @@ synthesis the OpenROAD flow scripts with the ASAP7 platform (`$FLOW_HOME`).
 | `make test` | builds the top-level testbench with Verilator line and cover point instrumentation and the unit testbenches, and runs every test on its fixed seed; tests listed as known issues are reported and do not fail the run |
 | `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the link credit counters, the tracker index pickers, the snoop engine, the tracker slice and the victim buffer, and bounded checks of the bank queue's retry room and the port's per-ID order, in `dv/formal` |
 | `make mutants` | plants each mutant of `dv/mutants/mutants.tsv` (deliberate test bugs) in a copy of the RTL and runs the test named for it; fails on a survivor that is neither waived nor proved equivalent |
-| `make coverage` | line, branch and cover point coverage of the RTL by every top-level test, read from the data of `make test` (or run anew); fails below 90% of line or branch points or on a cover point never hit (outside CI, see known issues) |
+| `make coverage` | line, branch and cover point coverage of the RTL by every top-level test, read from the data of `make test` (or run anew); fails below 90% of line or branch points or on a cover point never hit |
 | `make model` | the two rumur protocol models (outside CI) |
 | `make synth` | ASAP7 synthesis of every unit copy side by side (`HWD_SYNTH_JOBS`, default 3), the top with the units as black boxes, and slow-corner timing of the whole design as one netlist (outside CI); `make synth DESIGN_NAME=<unit>` does one unit |
 | `make pnr` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraints.sdc`, one copy of each unit at the small size, both corners, and a report of cells, routing, DRC and setup and hold slack per corner that fails on a missing report (outside CI) |
-| `make gls` | gate-level checks of the small size netlists: each unit started from X in Icarus must leave reset with every control output known, and the top-level testbench runs with single-instance units replaced by their netlists (outside CI) |
+| `make gls` | gate-level checks of the small size netlists, each taken from `syn/synth_unit.sh` and reused only while its sources are unchanged: each unit started from X in Icarus must leave reset with every control output known, and the top-level testbench runs with single-instance units replaced by their netlists (outside CI) |
 
-The test command that CI runs is `make lint elab formal test mutants` (through `.ci/run`).
+The test command that CI runs is `make lint elab formal test coverage mutants` (through `.ci/run`).
 
 ## Results
 
@@ -103,32 +106,40 @@ RTL. Targets are those of the requirements.
 | Read hit behind a pending miss, miss's tracker slice full | not delayed | 7 cycles | `make test` (`uc3_hit_latency`) |
 | Read hit to another bank of a port whose 40 refused reads wait on a bank with all trackers held, AR wait and first R beat | not delayed | 0 and 7 cycles (also as the port's 64th read line) | `make test` (`bank_block_port`) |
 | H2D Data rate, sequential reads on four ports, 192-cycle host round trip, 8 D2H credits per channel | 0.9 lines per cycle | 0.999 lines per cycle | `make test` (`uc4_stream`) |
-| Snoop response after acceptance under full load, D2H Request held 4,000 cycles | 40 cycles | 17 cycles (seed 1), 14 cycles (seed 4) | `make test` (`race_snoop_load`) |
-| 32 queued snoops in one bank behind tag writes, merges and parked completions, response after acceptance | 40 cycles | 38 cycles (seeds 1 and 3) | `make test` (`race_snoop_queue_bank`) |
+| Snoop response after acceptance under full load, D2H Request held 4,000 cycles | 40 cycles | 15 cycles (seed 1), 13 cycles (seed 4) | `make test` (`race_snoop_load`) |
+| 32 queued snoops in one bank behind tag writes, merges and parked completions, response after acceptance | 40 cycles | 38 cycles (seed 1), 37 cycles (seed 3) | `make test` (`race_snoop_queue_bank`) |
 | Snoops parked on 32 chained writes that replayed on owned lines of one bank, response after acceptance | 40 cycles | 17 cycles | `make test` (`race_owned_replay_stream`) |
 | Eight snoops parked on writes of one bank, response after the last half | 40 cycles | 13 cycles | `make test` (`race_park8`) |
 | 32 snoops parked on writes of one bank, response after the last half | 40 cycles | 14 cycles | `make test` (`race_bound_bubbles`) |
 | 32 snoops parked in one bank on trackers that finish two per cycle (a GO and a last half, or two last halves), response after the last GO or half | 40 cycles | 29 cycles | `make test` (`wait_park_pairs`) |
 | The same with three trackers finishing per cycle (a GO and two last halves) | 40 cycles | 33 cycles | `make test` (`wait_park_groups`) |
 | 32 snoops parked in one bank whose last halves both lanes carry at one host half position, response after the last half | 40 cycles | 29 cycles | `make test` (`wait_lane_position`) |
-| Snoops parked in the bank of a data macro that both lanes' read halves wait for under hits, response after the snoop or GO awaited; fill stall pairs in any 12 cycles; read half wait at the lane head | 40 cycles; 2; 23 cycles | 15 cycles; 2; 11 cycles | `make test` (`wait_fill_macro`) |
+| Snoops parked in the bank of a data macro that both lanes' read halves wait for under hits, response after the snoop or GO awaited; fill stall pairs in any 12 cycles; read half wait at the lane head | 40 cycles; 2; 23 cycles | 15 cycles; 2; 7 cycles | `make test` (`wait_fill_macro`) |
 | 31 snoops accepted one per cycle on trackers whose data is in, and a younger tracker's snoop whose budget started first, response after its last half | 40 cycles | 13 cycles | `make test` (`wait_park_age`) |
 | 32 snoops parked on writes of one bank whose halves all come late, with 4 plain writes holding commit lines, response after the last half | 40 cycles | 29 cycles | `make test` (`cover_commit_full`, seed 2) |
+| 32 snoops parked on 20 reads and 12 writes of one bank while 4 plain writes hold commit lines, all 16 commit lines of the bank taken and loaded at once, response after the last half | 40 cycles | 28 cycles | `make test` (`cover_commit_reads`) |
 | Plain completion displaced by urgent completions with the plan's whole loss budget, wait to its grant | 19 cycles | 16 cycles | `make test` (unit test `displace_bound`) |
+| Plain completion displaced at the top level by a run of urgent completions, losses to queued snoops only, 24 displacements per seed | 19 cycles | 5 cycles (seeds 1 and 2) | `make test` (`wait_displaced`) |
 | Snoop parked on an ownership read while R is held back, response after the last half | 40 cycles | 12 cycles | `make test` (`own_no_rbeat_wait`) |
-| Snoops to lines with writes in flight under write load on four ports, all 256 trackers live at times, response after the last GO or half awaited | 40 cycles | 21 cycles (seed 1), 22 cycles (seed 2) | `make test` (`race_snoop_write_load`) |
+| Snoops to lines with writes in flight under write load on four ports, all 256 trackers live at times, response after the last GO or half awaited | 40 cycles | 20 cycles (seeds 1 and 2) | `make test` (`race_snoop_write_load`) |
 | Snoops at every offset from 4 cycles before to 6 after a GO or a last half, every bank, response after the last GO or half awaited | 40 cycles | 15 cycles | `make test` (`race_snoop_offset_sweep`) |
 | Second snoop to a victim entry before its WritePull, 36 cases over E and M entries and every pair of snoop types | 40 cycles | 9 cycles | `make test` (`victim_resnoop`) |
 | Forwarded data after its response, in every snoop bound test | 8 cycles | 2 cycles | `make test` (the snoop tests above) |
 | Chained write replaying on an owned line under unbroken host write data into its bank, B after the B of the write ahead | 33 cycles (the test's limit from the write replay hold limit) | 28 cycles | `make test` (`wait_replay_stream`) |
 | Read hit of a port that holds three refused reads of the same bank during a flush, first R beat after AR acceptance | 8 cycles | 7 cycles | `make test` (`flush_retry_room`) |
 | Write bursts and write lines a port holds with GO withheld | 32 and 64 | 32 and 64 | `make test` (`axi_wburst_limit`, `axi_wbuf_limit`) |
-| Read miss under a hit at the bank every cycle on the fill's way, first R beat after the last half | 20 cycles (the test's limit from the plan's fill stall rule) | 20 cycles | `make test` (`fill_stall_hits`) |
+| Read miss under a hit at the bank every cycle on the fill's way, first R beat after the last half | 20 cycles (the test's limit from the plan's fill stall rule) | 18 cycles | `make test` (`fill_stall_hits`) |
+| Snoop parked on an ownership read whose last half waits behind 4 to 12 read halves of a macro that port hits keep busy, response after the last half | 40 cycles | 21 cycles | `make test` (`wait_read_drain`) |
+| Snoop parked in a bank whose half waits in an H2D Data lane behind 9 to 16 read halves of another bank's busy macro, response after the last half | 40 cycles | 17 cycles | `make test` (`wait_lane_drain`) |
+| Queue of 8 snoops behind 24 completions with parked snoops in one bank, response after acceptance | 40 cycles | 39 cycles | `make test` (`wait_queue_parked`) |
+| 32 snoop results in one bank answered back to back, response after the budget start | 40 cycles | 35 cycles | `make test` (`wait_results_burst`) |
+| Snoops accepted on trackers whose data is in, among budgets starting three per cycle with four fill stall pairs, response after acceptance | 40 cycles | 39 cycles (seed 1), 41 cycles (seed 2), missed (known issue) | `make test` (`wait_late_park`) |
+| Three budgets starting per cycle for 10 cycles with four fill stall pairs in the run, response after the last GO or half | 40 cycles | 41 cycles (seed 1), 42 cycles (seed 2), missed (known issue) | `make test` (`wait_three_budgets`) |
 | Flush by range under traffic: lines lost, left owned, written twice | 0 | 0, 0, 0 (15 owned lines written back or forwarded) | `make test` (`uc5_flush_traffic`) |
 | An H2D message in the cycle of its credit's return, on each H2D channel | logged as a credit error | logged, and credited traffic after it completes | `make test` (`credit_early_req`, `credit_early_rsp`, `credit_early_data`) |
 | Protocol models, states explored without error (model files unchanged since they were last run) | no error | 1,629,711, 866,677, 916,852 and 385,566 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
 | Tests of the small size list at `HWD_SMALL` | pass | 74 of 74 | `HWD_TEST_LIST=dv/tests/small_tests.txt HWD_TEST_DEFINES=+define+HWD_SMALL bash dv/run_tests.sh build/small` |
-| `make test` wall time, 8 cores | 10 minutes | 757 s (top-level and unit suites in parallel, 148 tests, with the line and cover point instrumentation, on a machine also running layouts) | `make test` through `.ci/run` |
+| `make test` wall time, 8 cores | 10 minutes | 780 s (top-level and unit suites in parallel, 167 tests, with the line and cover point instrumentation, on a machine also running whole-design timing) | `make test` through `.ci/run` |
 
 `make formal` runs sixteen checks. It proves, in prove mode with abc pdr, that
 the FIFO matches a reference queue (depths 3 and 4), that the round-robin
@@ -147,7 +158,8 @@ bounded, because neither k-induction nor abc pdr closes them: the bank
 queue's retry room (depth 12) and the port's per-ID order of R bursts and B
 responses (depth 12, two IDs, bursts of one or two beats). Each property is
 also a concurrent assertion in the RTL, on in every simulation. On this
-revision the sixteen took 118 s. One wrong line planted in a copy of each
+revision the sixteen took 188 s in all, run side by side, the longest 87 s
+(the bank queue's retry room). One wrong line planted in a copy of each
 block made its check fail. The victim buffer proof found a fault that no
 simulation showed: a signed cast used as an index gave two banks the same
 victim entry after synthesis, and it is fixed.
@@ -159,7 +171,10 @@ whose lines moved keep their text and are found by it. On this revision 28
 were killed, m015 was proved equivalent with eqy (it feeds only an
 assertion), m010 survived under its written waiver (the victim buffer's pull
 order, which the specification leaves free) and none survived otherwise, in
-1,052 s at eight jobs.
+783 s at eight jobs. Since the fill hold, m039 (the fill queue's age count)
+survives `fill_stall_hits`, whose read halves now drain without the age
+count, so it is run by the fill queue unit test `storm`, where it hangs the
+queue and the testbench's cycle watchdog ends the run.
 
 `make coverage` reads the Verilator data that every top-level test of
 `make test` writes (or builds and runs the tests itself when the data does
@@ -167,65 +182,55 @@ not match the sources). It counts line points (blocks and case items) and
 branch points (both arms of every `if` and of every `?:`) of the RTL, and
 every cover property of the RTL and of the testbench's bind modules
 (`dv/tb/hwd_tb_cover.sv`); the test plan lists which test reaches each.
-On this revision, from the data of `make test` in `.ci/run` (every test but
-the known issue `wait_displaced`, whose data is not counted), it counted 595
-of 595 line points (100%), 982 of 988 branch points (99.4%) and 132 of 134
-cover points, in 5 s. It fails on the two commit line points not hit, so it
-stays outside CI (see known issues). No exclusion is taken.
+It runs in CI after `make test`. On this revision, from the data of
+`make test` in `.ci/run` (118 test runs; the three failing runs of the known
+issues `wait_late_park` and `wait_three_budgets` wrote no data), it counted
+604 of 604 line points (100%), 998 of 1,004 branch points (99.4%) and 134 of
+134 cover points, in 7 s. The two commit line points are hit only by
+`cover_commit_reads`. No exclusion is taken.
 
-`make synth` was not rerun to the end on this revision's RTL. A run was
-started and stopped after four of its 19 unit copies, because with the
-layouts beside it the rest would not have finished in the time at hand. The
-figures below are those of an earlier revision, before the split tracker op
-stage, the port wait lists, the split modules, the host half array copies
-and the capped displaced turns. That run synthesized the whole design (ASAP7, slow
-corner, 2,604 ps, before placement, ideal clock). Each of the 19 unit copies
-is synthesized once, the top with the units as black boxes, and OpenSTA
-times the linked netlist with input and output delays on every port. A unit
-netlist is reused while the sources it elaborates are unchanged. On the
-full run of the previous revision synthesis took 45 minutes with five unit
-runs at a time and timing 36 minutes. That run resynthesized the
-eight port and tracker slice copies in 26 minutes with five unit runs at a
-time, reused the others, and wrote its complete timing report 15 minutes
-later.
-The totals are 2,061,362 cells, 671,673 um2 and 268 macros (140
-fakeram7_256x256, 24 fakeregfile_128x64, 104 fakeregfile_64x64).
+`make synth` synthesizes the whole design (ASAP7, slow corner, 2,604 ps,
+before placement, ideal clock). Each of the 19 unit copies is synthesized
+once, the top with the units as black boxes, and OpenSTA times the linked
+netlist with input and output delays on every port. A unit netlist is reused
+while the sources it elaborates are unchanged. Its last full run was on the
+RTL before the fill hold, which changes the data arrays, the bank pipelines
+and the top, so their figures below are one revision old. It took 5,467 s of
+synthesis with three unit runs at a time and 5,724 s of timing, on a machine
+also running layouts and tests. The totals are 2,516,428 cells,
+734,101 um2 and 300 macros (140 fakeram7_256x256, 24 fakeregfile_128x64, 136
+fakeregfile_64x64).
 
 The table below gives the units, one row for each set of identical copies.
 
 | Unit | Copies | Cells each | Area each (um2) | Macros each |
 |---|---|---|---|---|
-| `hwd_data_array` | 4 | 130,968 | 105,554 | 32 fakeram7_256x256, 8 fakeregfile_64x64 |
-| `hwd_axi_port` | 4 | 164,463 to 168,971 | 25,935 to 26,244 | 16 fakeregfile_64x64 |
-| `hwd_trk_slice` | 4 | 84,912 to 85,226 | 9,931 to 9,958 | none |
-| `hwd_bank_pipe` | 4 | 30,121 to 31,202 | 13,646 to 13,711 | 3 fakeram7_256x256, 6 fakeregfile_128x64 |
+| `hwd_data_array` | 4 | 150,393 | 109,173 | 32 fakeram7_256x256, 16 fakeregfile_64x64 |
+| `hwd_axi_port` | 4 | 240,171 to 242,457 | 34,802 to 34,919 | 16 fakeregfile_64x64 |
+| `hwd_trk_slice` | 4 | 105,811 to 107,789 | 13,263 to 13,435 | none |
+| `hwd_bank_pipe` | 4 | 28,494 to 30,596 | 13,492 to 13,644 | 3 fakeram7_256x256, 6 fakeregfile_128x64 |
 | `hwd_snoop_eng` | 1 | 247,962 | 29,399 | none |
-| `hwd_victim_buf` | 1 | 121,786 | 14,246 | none |
-| `hwd_chan_ctrl` | 1 | 36,640 | 6,883 | 8 fakeregfile_64x64 |
+| `hwd_victim_buf` | 1 | 120,462 | 14,138 | none |
+| `hwd_chan_ctrl` | 1 | 36,664 | 6,888 | 8 fakeregfile_64x64 |
 
 The worst slack of each path group is listed below.
 
 | Group | Violating endpoints | Worst slack |
 |---|---|---|
-| register to register | 0 | +82 ps |
-| input to register | 0 | +542 ps |
-| register to output | 0 | +778 ps |
-| recovery of asynchronous resets | 30,408 | -181 ns (see known issues) |
+| register to register | 0 | +125.6 ps |
+| input to register | 0 | +624.7 ps |
+| register to output | 0 | +1,455.4 ps |
+| recovery of asynchronous resets | 48,096 | -287.9 ns (see known issues) |
 
 The worst register path starts at the snoop engine's presented op and runs
 through the bank pipeline, the tracker slice's address compare and the bank
-arbiter's grant into the load enable of the tracker scheduler's op register.
-On this revision the grant no longer reaches a load enable of the tracker op
-stage, which is now two always-loading registers selected by a registered
-copy of the grant.
-`make synth DESIGN_NAME=hwd_trk_slice` on this revision gives one tracker
-slice of 107,467 cells and 13,352 um2 (84,912 before, mostly the age order of
-parked trackers), a worst register-to-register slack of +533 ps, and -73 ps
-on 139 input-to-register endpoints, where the commit line input
-`commit_loaded_idx_i` reaches the op stage registers, which now load in every
-cycle, against an input delay of 30% of the clock. Timing of the whole
-design on this revision has not been run, so the unit's input delay is an
-assumption and not the path the bank pipeline gives it.
+arbiter's grant into the port's bank queue and on to the byte enable
+register of the port's write buffer read. The grant no longer reaches a load
+enable of the tracker op stage, which is two always-loading registers
+selected by a registered copy of the grant; on the revision before that the
+worst path ended there with +82 ps. The commit line input of the tracker
+slice, which missed by 73 ps in the slice synthesized alone against an input
+delay of 30% of the clock, meets timing in the whole design.
 
 ## Layout and gate-level checks
 
@@ -241,31 +246,49 @@ insertion delay of the neighbouring unit that launches the input, which a
 unit laid out alone does not see. `syn/pnr_report.py` reads the flow's
 reports and prints the figures below, failing on a missing report or section.
 
-Only the tracker slice was laid out to the end on this revision. The table
-below gives its two runs (`make pnr`, small size). The first run, on an
-earlier revision of the slice, missed fast-corner hold by 1.7 ps, so the flow
-now repairs hold with a margin of 20 ps, and the second run, on this
-revision's RTL, passes.
+Only the tracker slice has been laid out to the end. The table below gives
+its two runs (`make pnr`, small size), both on the RTL before the fill hold,
+which does not change the slice. The first run missed fast-corner hold by
+1.7 ps, so the flow now repairs hold with a margin of 20 ps, and the second
+run passes.
 
 | Unit | Run | Cells | Core (um2) | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|---|
 | `hwd_trk_slice` | first, no hold margin | 9,242 | 3,538 | 0 of 10,474 | 0 | +520.8 ps | +44.0 ps | +778.3 ps | -1.7 ps (total -39.6 ps), fails |
 | `hwd_trk_slice` | second, hold margin 20 ps | 10,745 | 3,516 | 0 of 11,979 | 0 | +502.6 ps | +43.8 ps | +774.8 ps | +15.1 ps, passes |
 
-The first runs of `hwd_bank_pipe`, `hwd_chan_ctrl`, `hwd_snoop_eng` and
-`hwd_victim_buf` were stopped after clock tree synthesis or during routing,
-to leave the machine's memory and processors to the test runs, and
-`hwd_axi_port` and `hwd_data_array` were not started.
+The other six units have had two attempts each, on the RTL before the fill
+hold, and none reached the end. In the first, every run was stopped to leave
+memory and processors to the test runs. In the second:
 
-`make gls` checks the small size netlists. Each unit's netlist is started
-from X in Icarus, reset with its inputs at 0, and every single-bit control
-output must then be known. With the netlists of the layout runs, the five
-units `hwd_trk_slice`, `hwd_bank_pipe`, `hwd_snoop_eng`, `hwd_victim_buf` and
-`hwd_chan_ctrl` passed (16, 30, 8, 9 and 36 control outputs), and
-`hwd_axi_port` and `hwd_data_array` were not run. The top-level testbench is
-then built at the small size with the snoop engine and the victim buffer
-replaced by their netlists and the ASAP7 cell models. `read_miss_hit` passes
-on it, and `coh_random` fails (see known issues). The channel controller is
+| Unit | Furthest step | Reason it ended |
+|---|---|---|
+| `hwd_snoop_eng` | detailed routing, 24 minutes in | at a 20 ps hold margin clock tree synthesis stopped at the repair's buffer limit (5,942 buffers, 3,100 endpoints, worst -38 ps); at 10 ps, now set for this unit in `syn/config.mk`, it passed with 3,560 buffers, and routing then ran out of memory (8 GB) beside the whole-design timing |
+| `hwd_bank_pipe` | detailed routing, first pass 80% done with 3,991 violations after 75 minutes | ran out of memory (7.5 GB) |
+| `hwd_axi_port` | global placement | stopped to free memory |
+| `hwd_data_array` | synthesis | stopped to free memory |
+| `hwd_victim_buf`, `hwd_chan_ctrl` | not started | no time left |
+
+A unit's detailed routing needs 6 to 8 GB and about an hour, so on this
+24 GB machine one unit at a time can be routed beside other work.
+
+`make gls` checks the small size netlists, which it takes from
+`syn/synth_unit.sh` and reuses only while their sources are unchanged. Each
+unit's netlist is started from X in Icarus, reset with its inputs at 0, and
+every single-bit control output must then be known. On the RTL before the
+fill hold all seven units passed (`hwd_trk_slice` 16, `hwd_bank_pipe` 30,
+`hwd_snoop_eng` 8, `hwd_victim_buf` 9, `hwd_chan_ctrl` 36, `hwd_axi_port` 23
+and `hwd_data_array` 7 control outputs). The top-level testbench is then
+built at the small size in Verilator with the snoop engine and the victim
+buffer replaced by their netlists. On this revision, whose snoop engine and
+victim buffer are those of the netlists, `syn/run_gls.sh` with
+`HWD_GLS_UNITS="hwd_snoop_eng hwd_victim_buf"` passed both reset checks and
+`read_miss_hit` and `coh_random` (seeds 1 and 2) on the gates; the other
+five reset checks were not repeated on this revision. `coh_random` used to
+fail on the gates because the library's flop models, compiled by Verilator,
+let a flop take its driver's new value at the same clock edge. The Verilator
+build now takes flops and latches from `dv/gls/hwd_gls_seq_cells.v`, and
+Icarus keeps the library's models, which carry X. The channel controller is
 not swapped, because top-level assertions and cover points read signals
 inside it. The directed Icarus test of the whole block (`dv/gls`,
 `HWD_GLS_TOP=1`) passes on the RTL, but its netlist needs more memory than
@@ -280,21 +303,17 @@ reported without failing CI.
 
 | Issue | Reason |
 |---|---|
-| `wait_displaced` fails its own reach check | the top-level stream of urgent completions against one plain completion ends after 2,722 cycles with no displacement seen, so it measures nothing (cause not yet found); the displaced completion bound of 19 cycles is asserted in every test and measured by the unit test `displace_bound` (16 cycles) |
-| Budgets starting three per cycle can miss the snoop bound | the plan's own budget gives 41 cycles against 40 when three budgets start in every cycle for 10 cycles and the run holds four pairs of fill stalls (review rows N22, P3, P7); `wait_park_groups` measures 33 |
-| A snoop parked after its tracker's data lags its budget | its tracker's age starts at the park, about 6 cycles after the budget, so among budgets starting three per cycle it is answered about 41 to 43 cycles after acceptance (review row P1, found by reading, no test) |
-| Read halves on one busy data macro drain slowly | with fill stalls at most one pair in 12 cycles, read halves queued on a macro that pipeline ops keep busy drain at one or two per 12 cycles, so a snoop parked on an ownership read behind three of them is answered after about 49 cycles, and a half of another bank behind them on the shared lane after about 57 (review rows P4, P5, found by reading, no test); `fill_stall_hits` and `uc4_stream` pass |
-| A queue of 8 snoops behind parked completions | completions with a parked snoop rank above queued snoops, so a queued snoop can be answered 42 cycles after acceptance against the plan's 26 (review row P9, found by reading, no test) |
-| 32 snoops answered at once | the snoop engine sends one response per cycle, so the proof's argument gives up to 33 cycles from a snoop's result to its response at the product size, and with the slice's path to the result about 8 cycles the 40-cycle bound of a waiting snoop may be missed when all 32 results come together (found by reasoning, no test) |
-| `make coverage` is outside CI | two cover points are never hit (`c_commit_all_full`, `c_sched_commit_full`): streams of up to 32 parked writes with late halves do not fill all 16 commit lines, so the target fails; see the coverage paragraph |
+| Budgets starting three or four per cycle miss the snoop bound | when three budgets start in every cycle for 10 cycles and the run holds four pairs of fill stalls, `wait_three_budgets` measures 41 and 42 cycles against 40 (the plan's own budget gives 41); with a snoop accepted on a tracker whose data is in as a fourth budget per cycle the plan's figure is 44 (review rows N22, P3, P7, Q11). The bank grants one op per cycle, so no order of service recovers this; it needs fewer fill stalls in such runs or a second grant per cycle. Two attempts were made (paired fill stalls, and an order by budget start that was not taken) |
+| A snoop parked after its tracker's data lags its budget | its tracker's age starts at the park, about 6 cycles after the budget, so among budgets starting three per cycle `wait_late_park` answers it 39 (seed 1) and 41 (seed 2) cycles after acceptance (review row P1). An order by acceptance stamps was built and reviewed, but fired the scheduler's order assertions in `wait_three_budgets` and was not taken |
+| Read halves on a macro that snoops keep busy drain slowly | the fill hold frees a macro that port ops keep busy (`wait_read_drain` 21 cycles, `wait_lane_drain` 17), but not one that snoops forwarding M lines of one way keep busy in every cycle, where queued read halves drain at one or two per 12 cycles and a snoop parked on an ownership read behind 8 of them is answered about 55 cycles after its last half; a half behind a run of about 31 halves of one macro of another bank in both H2D Data lanes gives about 90 cycles (review rows Q1, Q6, found by reading, no test) |
+| A queue of 8 snoops behind parked completions | completions with a parked snoop rank above queued snoops, so by reading a queued snoop can be answered 42 cycles after acceptance against the plan's 26; `wait_queue_parked` measures 39 (review row P9) |
+| A stream of snoops holds back a bank's port requests | a host that sends one snoop per cycle to one bank keeps its port requests, replays and flush ops from being granted for as long as the stream lasts, because they are granted only when no snoop waits (review row Q10, found by reading, no test) |
+| 32 snoops answered at once | the snoop engine sends one response per cycle, so the proof's argument gives up to 33 cycles from a snoop's result to its response at the product size, and with the slice's path to the result about 8 cycles the 40-cycle bound of a waiting snoop may be missed when all 32 results come together (found by reasoning); `wait_results_burst` measures 35 |
 | The port's per-ID order is checked to depth 12 only | abc pdr ran 20 minutes without closing it, and the check narrows its inputs to two IDs, bursts of one or two beats and lines of bank 0 |
 | The bank queue's retry room is checked to depth 12 only | neither k-induction nor abc pdr closes the proof, so `make formal` runs it as a bounded check |
 | The snoop response and tracker proofs cover part of their property | the response time proof covers the engine's part of a snoop's wait (result to response) with D2H Response always ready; the tracker proof shows a completion at most once, not that every allocated tracker is completed |
 | The H2D credit counter is proved at depth 16, not 32 | the proof at the product's depth of 32 passes but takes 64 s to over 240 s on a loaded machine |
-| Synthesis and timing are of an earlier revision | `make synth` was not rerun to the end on this revision (see above), so the cell counts, the worst path and its slack are those of an earlier RTL |
-| The tracker slice's op stage may miss timing from the commit line input | `make synth DESIGN_NAME=hwd_trk_slice` on an earlier revision showed -73 ps on 139 endpoints from `commit_loaded_idx_i` with an input delay of 30% of the clock; the small layout of the slice meets setup with +521 ps |
-| Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; on an earlier revision their recovery checks failed by up to 181 ns on 30,408 pins (`make synth`) |
-| The snoop engine's netlist fails `coh_random` | at the small size, with `hwd_snoop_eng` and `hwd_victim_buf` replaced by their netlists, the H2D Request credit check `a_free_bounded` fires in seeds 1 and 2 (a slot free arrives when every credit is already counted), while the RTL passes both seeds; the cause is not found, so the RTL and its synthesis may disagree in the snoop engine (`make gls`, listed in `dv/gls/known_issues.txt`) |
-| `make gls` can take stale netlists | it takes a unit's netlist from the `make pnr` build folder when one is there, without checking that the netlist matches the current sources; the netlists of the runs above came from layouts of an earlier revision, whose snoop engine and victim buffer differ from this revision only in assertions and in the victim buffer's snoop update |
-| `make pnr` has not passed | only the tracker slice was laid out to the end, and passes on its second run; the other six units were not laid out to the end (see above) |
+| Synthesis is one revision old, and its worst path keeps only +125.6 ps before placement | the last `make synth` ran on the RTL before the fill hold (see above); its worst register path, from the snoop engine's presented op through the slice's address compare and the bank grant into the port, keeps +125.6 ps before placement with an ideal clock, which placement and clock skew are likely to use up, and it has not been laid out |
+| Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; their recovery checks fail by up to 287.9 ns on 48,096 pins (`make synth`) |
+| `make pnr` has not passed | only the tracker slice was laid out to the end, and passes on its second run; the other six units ended before the end of their second attempts, in routing for the snoop engine and the bank pipeline for want of memory, and earlier for the rest (see above) |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
