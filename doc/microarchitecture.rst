@@ -90,6 +90,18 @@ Priority  Op
           none while the fill hold is set
 ========  ================================================================
 
+Snoops cannot hold the lower priorities back without limit. The arbiter
+counts snoop grants since the last grant at priority 3, 4 or 5, up to 48.
+While the count stands at 48, a waiting op of priorities 3 to 5 is granted
+ahead of the snoop in the same order among themselves (a completion or a
+replay first, then the round robin), and that grant clears the count. A port
+request that the fill hold keeps back does not count as waiting for this
+turn, so the turn is not spent on a slot that cannot be used. Urgent tracker
+ops keep their place ahead of it. Two such turns are therefore at least 48
+snoop grants apart, so a snoop loses at most one slot to them within its
+40-cycle bound, and an op of priorities 3 to 5 that can be granted waits for
+at most 48 snoop grants.
+
 A completion takes its turn ahead of snoops after 3 snoop grants made while
 a completion was offered. The count is cleared by a completion grant and
 while no completion is offered, but it is held while an urgent completion is
@@ -508,6 +520,7 @@ Parameter                        Product     Small
 ``NumWays``                      16          4
 ``TrkPerBank``                   64          4
 ``NumSnpSlots``, snoop lines     32          4
+``SnpBacklog``, snoop backlog    8           1
 ``NumVictims``                   16          4
 ``RdBufLines``                   64          8
 ``WrBufLines``                   64          8
@@ -962,10 +975,11 @@ ordinary completion, commit line holder        1, one grant in four, none
                                                while more than 8 snoops wait
 fill stall                                     at most 2 in any 12 cycles,
                                                as one pair
-port request, flush op, replay                 none granted while snoops
-                                               wait, but one granted just
-                                               before can leave a tag write
-                                               or merge bubble
+port request, flush op, replay                 one turn after 48 snoop
+                                               grants while snoops wait,
+                                               and one granted just before
+                                               can leave a tag write or
+                                               merge bubble
 =============================================  ===============================
 
 No completion merges, so every completion costs one cycle. While the queue
@@ -987,6 +1001,13 @@ about 30 + 9 = 39 cycles, and one tag write or merge bubble granted just
 before the queue formed brings it to 40. The bound holds with no margin. The
 rare snoop that parks at T2 because its tracker's op was in flight adds one
 grant.
+
+The turn of the lower priorities after 48 snoop grants can fall inside this
+wait. A grant at priority 3 to 5 just before the queue formed clears the
+count, so the two costs do not come together, but a turn inside the wait
+takes one grant and can leave a tag write or merge bubble, which brings the
+worst case of the full queue to 41 cycles. A queue of 8 snoops or fewer is
+answered within 28 cycles with the turn included.
 
 A parked snoop's budget starts at the last GO or half its tracker waits on,
 or at the snoop's acceptance if that is later. The path of a write tracker

@@ -75,7 +75,8 @@ package hwd_pkg;
   localparam int unsigned SnpSlotW     = $clog2(NumSnpSlots);
   localparam int unsigned SnpDataLines = NumSnpSlots;
   localparam int unsigned SnpDataIdxW  = $clog2(SnpDataLines);
-  localparam int unsigned SnpBacklog   = 8;
+  // A quarter of the slots, which keeps the backlog meaningful at every size.
+  localparam int unsigned SnpBacklog   = NumSnpSlots / 4;
   localparam int unsigned UqidW        = 12;
 
   localparam int unsigned BufIdxW    = $clog2((RdBufLines > WrBufLines) ? RdBufLines : WrBufLines);
