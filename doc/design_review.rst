@@ -44,6 +44,14 @@ assertions of the tracker scheduler (``a_sched_urgent_oldest``,
 the design. Its findings concern that change only, except the two about the
 current design, rows Q10 and Q11.
 
+A limit on runs of snoop grants, which gave a bank's device requests one
+grant after 48 snoop grants, was reviewed from the requirements and its
+changed plan only, before its RTL was written. Its findings are rows Q12 to
+Q18. The change was not taken, because the requirements give snoops strict
+priority over device requests and the review showed that the turn breaks
+the 40-cycle bound of a full snoop queue. Rows Q15 and Q16 apply to the
+current design as well.
+
 2. Findings
 ===========
 
@@ -608,10 +616,12 @@ unless named as unit tests, and models are those of ``make model``.
        requests, replays and flush ops without limit, because they are
        granted only when no snoop waits.
      - Hang
-     - Open. A bounded share of grants for them would add 1 to 3 cycles to
-       the rows of budgets starting three or four per cycle, which already
-       miss 40. Listed in the known issues.
-     - none (found by reading)
+     - Kept, because the requirements give snoops strict priority over device
+       requests. The plan now states that the wait is set by the host and
+       ends once the bank's snoop queue empties, and that the other banks go
+       on. A limit on snoop runs was reviewed and not taken (rows Q12 to
+       Q18). Listed in the known issues.
+     - STREAM_TESTS
    * - Q11
      - A snoop accepted on a tracker whose data is in starts a budget too, so
        budgets start up to four per cycle, and the plan's own figure for
@@ -619,6 +629,55 @@ unless named as unit tests, and models are those of ``make model``.
      - Missed bound
      - Open, as N22. Listed in the known issues.
      - none (found by reading)
+   * - Q12
+     - The turn after 48 snoop grants grants a plain completion while more
+       than 8 snoops wait, which the completion rule forbids, so under one
+       reading the bank grants nothing and hangs, and under another the
+       completion blocks the slice's replays.
+     - Hang
+     - Change not taken.
+     - none (review of the change)
+   * - Q13
+     - A flush op kept back by the fill hold, or a read without a landing
+       credit, counted as waiting and took the turn without being granted,
+       so snoops lost up to 12 cycles.
+     - Missed bound
+     - Change not taken.
+     - none (review of the change)
+   * - Q14
+     - A turn inside the wait of a full snoop queue takes a grant and can
+       leave a bubble, which gives 41 to 42 cycles against 40.
+     - Missed bound
+     - Change not taken.
+     - none (review of the change)
+   * - Q15
+     - A partial port write that misses leaves two bubbles, a merge bubble
+       after A and a tag write at T2, so two such writes granted just before
+       a full snoop queue forms bring its worst case to 41 cycles.
+     - Missed bound
+     - Open. The plan gives 41 for the full queue. Listed in the known
+       issues.
+     - none (found by reading)
+   * - Q16
+     - The drain of a queue of 8 snoops can hold three completions, not two,
+       so it gives 27 cycles rather than 26.
+     - Plan wording
+     - The plan gives 27 cycles.
+     - none (wording)
+   * - Q17
+     - A write replay granted by the turn can take a queued snoop's line, so
+       the snoop parks behind the replay's resend round trip, about 50
+       cycles after acceptance in a full queue.
+     - Missed bound
+     - Change not taken.
+     - none (review of the change)
+   * - Q18
+     - Completions and replays, first in the turn's order, clear the count,
+       so a port request behind a steady flow of them waits far longer than
+       48 snoop grants.
+     - Missed bound
+     - Change not taken.
+     - none (review of the change)
 
 3. Protocol models
 ==================

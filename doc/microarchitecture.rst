@@ -90,18 +90,6 @@ Priority  Op
           none while the fill hold is set
 ========  ================================================================
 
-Snoops cannot hold the lower priorities back without limit. The arbiter
-counts snoop grants since the last grant at priority 3, 4 or 5, up to 48.
-While the count stands at 48, a waiting op of priorities 3 to 5 is granted
-ahead of the snoop in the same order among themselves (a completion or a
-replay first, then the round robin), and that grant clears the count. A port
-request that the fill hold keeps back does not count as waiting for this
-turn, so the turn is not spent on a slot that cannot be used. Urgent tracker
-ops keep their place ahead of it. Two such turns are therefore at least 48
-snoop grants apart, so a snoop loses at most one slot to them within its
-40-cycle bound, and an op of priorities 3 to 5 that can be granted waits for
-at most 48 snoop grants.
-
 A completion takes its turn ahead of snoops after 3 snoop grants made while
 a completion was offered. The count is cleared by a completion grant and
 while no completion is offered, but it is held while an urgent completion is
@@ -121,6 +109,18 @@ in the same cycle, grants its slot to another op, and the tracker records the
 snoop directly. A snoop that meets a tracker whose op is between A and T2
 takes the pipeline and is decided at T2 as before, so each parked snoop costs
 the bank one grant, its tracker's completion.
+
+Snoops take strict priority over device requests, so the host sets how long
+a bank's port requests, replays and flush ops can wait. They are granted in
+every cycle without a bubble in which the bank's snoop queue is empty and no
+tracker op is offered, so a host that keeps the queue of one bank from
+emptying holds that bank's device requests back for as long as it does so,
+while the other three banks go on. Once the queue empties, the wait is that
+of an idle bank: the tracker ops already offered, which are bounded by the
+bank's 64 trackers, and the round robin over four ports and the flush engine.
+A share of grants for device requests while snoops wait was considered and
+not taken, because it breaks both the strict priority and the 40-cycle snoop
+bound of a full queue.
 
 A read request or read replay also needs a landing credit for its port. Each
 bank keeps two credits per port, takes one at A, gives it back at T2 when the
@@ -975,18 +975,18 @@ ordinary completion, commit line holder        1, one grant in four, none
                                                while more than 8 snoops wait
 fill stall                                     at most 2 in any 12 cycles,
                                                as one pair
-port request, flush op, replay                 one turn after 48 snoop
-                                               grants while snoops wait,
-                                               and one granted just before
-                                               can leave a tag write or
-                                               merge bubble
+port request, flush op, replay                 none granted while snoops
+                                               wait, but one granted just
+                                               before can leave a tag write
+                                               or merge bubble
 =============================================  ===============================
 
 No completion merges, so every completion costs one cycle. While the queue
 holds 8 snoops or fewer, completions take one grant in four, and fill stalls
-take at most 2 cycles in 12. The queue of 8 needs 10 grants, 8 snoops and 2
-completions, which 14 cycles give even with 4 fill stalls among them, so it
-drains in 14 cycles and the snoop is answered within 12 + 14 = 26 cycles.
+take at most 2 cycles in 12. The queue of 8 needs 11 grants, 8 snoops and up
+to 3 completions (one may take its turn as the wait begins), which 15 cycles
+give even with 4 fill stalls among them, so it drains in 15 cycles and the
+snoop is answered within 12 + 15 = 27 cycles.
 Loads of writes that replayed on E or M delay a host half of lane 0 by at most
 one cycle and cause no fill stall (see the section on the fill queue).
 
@@ -1002,12 +1002,10 @@ before the queue formed brings it to 40. The bound holds with no margin. The
 rare snoop that parks at T2 because its tracker's op was in flight adds one
 grant.
 
-The turn of the lower priorities after 48 snoop grants can fall inside this
-wait. A grant at priority 3 to 5 just before the queue formed clears the
-count, so the two costs do not come together, but a turn inside the wait
-takes one grant and can leave a tag write or merge bubble, which brings the
-worst case of the full queue to 41 cycles. A queue of 8 snoops or fewer is
-answered within 28 cycles with the turn included.
+A partial port write that misses leaves two bubbles, its merge bubble in the
+cycle after A and its tag write at T2, and two such writes granted just
+before the queue formed leave both their bubbles inside the wait. The worst
+case of the full queue is therefore 41 cycles, one over the bound.
 
 A parked snoop's budget starts at the last GO or half its tracker waits on,
 or at the snoop's acceptance if that is later. The path of a write tracker
