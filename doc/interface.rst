@@ -806,6 +806,13 @@ snoops of one bank                arrival order. A snoop that waits on a
 snoop data buffer                 one line per snoop slot, never waited for
 ================================  ==========================================
 
+Because snoops take strict priority at the bank lookup, a host that keeps
+snoops queued for one bank in every cycle holds back that bank's port
+requests, chain replays and flush ops until the queue empties. The other
+banks go on, and a port's requests to them are delayed only once the
+requests waiting for the held bank take all of the port's read or write
+lines.
+
 Host and Link Ordering Rules
 ============================
 
