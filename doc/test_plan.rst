@@ -388,6 +388,10 @@ queued snoops behind parked completions     ``wait_queue_parked``
 (P9) and 32 results at once                 ``wait_results_burst``
 a port's other banks not delayed by a       ``bank_block_port``, ``flush_retry_room``
 blocked bank
+port requests and flush ops of a bank held  ``stream_snoop_read``, ``stream_snoop_write``,
+back by one snoop per cycle (Q10), listed   ``stream_snoop_fwd``, ``stream_snoop_flush``
+as known issues, and the 40-cycle bound of
+the snoops
 ==========================================  ======================================================
 
 ``wait_displaced`` displaces its plain completion only through losses to
