@@ -306,8 +306,9 @@ reported without failing CI.
 | Budgets starting three or four per cycle miss the snoop bound | when three budgets start in every cycle for 10 cycles and the run holds four pairs of fill stalls, `wait_three_budgets` measures 41 and 42 cycles against 40 (the plan's own budget gives 41); with a snoop accepted on a tracker whose data is in as a fourth budget per cycle the plan's figure is 44 (review rows N22, P3, P7, Q11). The bank grants one op per cycle, so no order of service recovers this; it needs fewer fill stalls in such runs or a second grant per cycle. Two attempts were made (paired fill stalls, and an order by budget start that was not taken) |
 | A snoop parked after its tracker's data lags its budget | its tracker's age starts at the park, about 6 cycles after the budget, so among budgets starting three per cycle `wait_late_park` answers it 39 (seed 1) and 41 (seed 2) cycles after acceptance (review row P1). An order by acceptance stamps was built and reviewed, but fired the scheduler's order assertions in `wait_three_budgets` and was not taken |
 | Read halves on a macro that snoops keep busy drain slowly | the fill hold frees a macro that port ops keep busy (`wait_read_drain` 21 cycles, `wait_lane_drain` 17), but not one that snoops forwarding M lines of one way keep busy in every cycle, where queued read halves drain at one or two per 12 cycles and a snoop parked on an ownership read behind 8 of them is answered about 55 cycles after its last half; a half behind a run of about 31 halves of one macro of another bank in both H2D Data lanes gives about 90 cycles (review rows Q1, Q6, found by reading, no test) |
-| A queue of 8 snoops behind parked completions | completions with a parked snoop rank above queued snoops, so by reading a queued snoop can be answered 42 cycles after acceptance against the plan's 26; `wait_queue_parked` measures 39 (review row P9) |
-| A stream of snoops holds back a bank's port requests | a host that sends one snoop per cycle to one bank keeps its port requests, replays and flush ops from being granted for as long as the stream lasts, because they are granted only when no snoop waits (review row Q10, found by reading, no test) |
+| A queue of 8 snoops behind parked completions | completions with a parked snoop rank above queued snoops, so by reading a queued snoop can be answered 42 cycles after acceptance against the plan's 27; `wait_queue_parked` measures 39 (review rows P9, Q16) |
+| A full snoop queue just after partial write misses | a partial port write that misses leaves two bubbles, a merge bubble and a tag write, so two such writes granted just before 32 snoops queue for one bank bring the plan's worst case to 41 cycles against 40 (review row Q15, found by reading) |
+| A stream of snoops holds back a bank's device requests | the requirements give snoops strict priority over device requests, so a host that keeps one bank's snoop queue from emptying holds back that bank's port requests, replays and flush ops for as long as it does so; the other banks go on (review row Q10). A share of grants for device requests while snoops wait was reviewed and not taken, because it breaks the strict priority and the 40-cycle bound of a full snoop queue (rows Q12 to Q18) |
 | 32 snoops answered at once | the snoop engine sends one response per cycle, so the proof's argument gives up to 33 cycles from a snoop's result to its response at the product size, and with the slice's path to the result about 8 cycles the 40-cycle bound of a waiting snoop may be missed when all 32 results come together (found by reasoning); `wait_results_burst` measures 35 |
 | The port's per-ID order is checked to depth 12 only | abc pdr ran 20 minutes without closing it, and the check narrows its inputs to two IDs, bursts of one or two beats and lines of bank 0 |
 | The bank queue's retry room is checked to depth 12 only | neither k-induction nor abc pdr closes the proof, so `make formal` runs it as a bounded check |
