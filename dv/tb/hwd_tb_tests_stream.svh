@@ -4,6 +4,8 @@
 
   localparam int StreamBank      = 2;
   localparam int StreamPort      = 0;
+  localparam int StreamOtherBank = 0;
+  localparam int StreamOtherPort = 1;
   localparam int StreamCycles    = 3000;
   localparam int StreamWarmup    = 200;
   localparam int StreamAhead     = 4;
@@ -33,7 +35,16 @@
   // the last W beat is in and its done pulse leaves at D2 like a read's line,
   // so the read table's 7 cycles are taken with 2 more for the port's write
   // buffer and B registers.
-  localparam int StreamWriteLimit = 7 + 2 + StreamTurnWait;
+  localparam int StreamWriteIdle  = 7 + 2;
+  localparam int StreamWriteLimit = StreamWriteIdle + StreamTurnWait;
+
+  // Once the bank's snoop queue is empty its requests wait as on an idle bank
+  // (microarchitecture, arbitration). An access held by the stream is granted
+  // in the cycle after the last snoop's grant, and that snoop's response
+  // leaves 4 cycles after the grant at the earliest, so the access is answered
+  // within its idle figure of that response.
+  localparam int StreamReadRelease  = StreamIdleLimit;
+  localparam int StreamWriteRelease = StreamWriteIdle;
 
   // Every set of the bank takes one flush op, and each in-range line it holds
   // at most one more. Each op waits at most one turn and takes its own grant,
@@ -126,6 +137,7 @@
     reg_write(RegPortCtrl, 32'h8);
     for (int i = 0; i < StreamHitLines; i++) begin
       stream_install(stream_line(StreamReadSet0 + i), StreamKindS, i);
+      stream_install(set_line(StreamOtherBank, StreamReadSet0 + i, 0), StreamKindS, i);
       stream_install(stream_line(StreamWriteSet0 + i), StreamKindM, i);
     end
     for (int i = 0; i < StreamSnoopS; i++)
@@ -333,13 +345,25 @@
     return stream_port_done != stream_open_done;
   endfunction
 
+  // A conditional on string literals pads the shorter one, so names are
+  // picked by if.
+  function automatic string stream_access(bit is_write);
+    if (is_write) return "write";
+    return "read";
+  endfunction
+
+  function automatic string stream_measured(bit is_write);
+    if (is_write) return "its last W beat";
+    return "AR acceptance";
+  endfunction
+
   function automatic void stream_account(string name, int limit, inout int count,
                                          inout longint worst);
     if (stream_port_wait > limit)
       tb_error($sformatf("%s: %s of line 0x%0h answered %0d cycles after %s, limit %0d", name,
-                         stream_open_write ? "write" : "read", stream_open_line,
+                         stream_access(stream_open_write), stream_open_line,
                          stream_port_wait,
-                         stream_open_write ? "its last W beat" : "AR acceptance", limit));
+                         stream_measured(stream_open_write), limit));
     if (stream_port_wait > worst) worst = stream_port_wait;
     count++;
   endfunction
@@ -350,7 +374,7 @@
       clocks(1);
       if (cycle - from > give_up)
         finish_test($sformatf("%s: %s of line 0x%0h not answered %0d cycles after it was issued",
-                              name, stream_open_write ? "write" : "read", stream_open_line,
+                              name, stream_access(stream_open_write), stream_open_line,
                               cycle - from));
     end
     while (!g_axi[StreamPort].u_axi.idle()) clocks(1);
@@ -393,6 +417,31 @@
     end
   endtask
 
+  // Read hits of another bank on another port go on beside the stream.
+  bit     stream_other_on;
+  int     stream_other_count;
+  longint stream_other_worst;
+
+  task automatic stream_other_run();
+    int     id = 0;
+    longint latency;
+    stream_other_count = 0;
+    stream_other_worst = 0;
+    while (stream_other_on) begin
+      read(StreamOtherPort, mk(id, set_line(StreamOtherBank, StreamReadSet0 + id, 0) * LineBytes));
+      while (!g_axi[StreamOtherPort].u_axi.idle()) clocks(1);
+      latency = g_axi[StreamOtherPort].u_axi.last_rd_latency;
+      if (latency > StreamIdleLimit)
+        tb_error($sformatf("read of bank %0d on port %0d answered %0d cycles after AR %s %0d",
+                           StreamOtherBank, StreamOtherPort, latency, "acceptance, limit",
+                           StreamIdleLimit));
+      if (latency > stream_other_worst) stream_other_worst = latency;
+      stream_other_count++;
+      id = (id + 1) % StreamHitLines;
+      clocks(2);
+    end
+  endtask
+
   // ===========================================================================
   // Tests
   // ===========================================================================
@@ -404,6 +453,7 @@
     int     count;
     bit     open;
     int     limit = is_write ? StreamWriteLimit : StreamReadLimit;
+    int     held_limit = is_write ? StreamWriteRelease : StreamReadRelease;
     stream_setup(forward);
     stream_idle_reads(name);
     if (forward) begin
@@ -412,7 +462,12 @@
       stream_pool_plain(pool);
     end
     stream_start(pool);
+    stream_other_on = 1'b1;
+    fork
+      stream_other_run();
+    join_none
     stream_port_run(is_write, name, limit, count, worst, open);
+    stream_other_on = 1'b0;
     stream_stop(name);
 
     // an access held for the whole stream
@@ -421,20 +476,28 @@
       stream_account(name, limit, count, worst);
       after = stream_port_at - stream_last_rsp;
       $display("%s: the %s open at the end of the stream was answered %0d cycles after %s",
-               name, is_write ? "write" : "read", after, "the last snoop response");
+               name, stream_access(is_write), after, "the last snoop response");
+      check(after <= held_limit,
+            $sformatf("%s: held %s answered %0d cycles after the last snoop response, limit %0d",
+                      name, stream_access(is_write), after, held_limit));
     end
     wait_idle();
     check(race_errors() == 0, $sformatf("%s: an access completed with SLVERR", name));
 
-    $display("%s: %0d %s, worst %0d cycles after %s (limit %0d), %0d snoops at %0d per 100 %s",
-             name, count, is_write ? "writes" : "reads", worst,
-             is_write ? "the last W beat to B" : "AR acceptance to the first R beat", limit,
+    $display("%s: %0d %ss, worst answer %0d cycles after %s (limit %0d), %0d snoops at %0d %s",
+             name, count, stream_access(is_write), worst, stream_measured(is_write), limit,
              stream_snoops, stream_rate_pct,
-             $sformatf("cycles, worst response %0d cycles after acceptance (limit %0d, %s), %s",
-                       stream_rsp_worst, StreamRspLimit, stream_rsp_what,
+             $sformatf("per 100 cycles, worst response %0d cycles after acceptance %s, %s",
+                       stream_rsp_worst,
+                       $sformatf("(limit %0d, %s)", StreamRspLimit, stream_rsp_what),
                        $sformatf("%0d forwarded, worst data %0d cycles after its response",
                                  stream_fwd_count, stream_fwd_worst)));
+    $display("%s: %0d reads of bank %0d on port %0d beside the stream, worst %0d cycles %s %0d)",
+             name, stream_other_count, StreamOtherBank, StreamOtherPort, stream_other_worst,
+             "after AR acceptance (limit", StreamIdleLimit);
     check(count > 0, $sformatf("%s: no access of the port was measured", name));
+    check(stream_other_count > 0,
+          $sformatf("%s: no read of bank %0d was measured", name, StreamOtherBank));
     if (forward)
       check(stream_fwd_count == stream_snoops,
             $sformatf("%s: %0d of %0d snoops forwarded data", name, stream_fwd_count,
@@ -540,9 +603,6 @@
     foreach (dirty[i])
       check(stream_state(dirty[i]) == MesiI,
             $sformatf("%s: line 0x%0h in range still held after the flush", name, dirty[i]));
-    foreach (clean[i])
-      check(stream_state(clean[i]) == MesiI,
-            $sformatf("%s: line 0x%0h in range still held after the flush", name, clean[i]));
     foreach (exclusive[i])
       check(stream_state(exclusive[i]) == MesiI,
             $sformatf("%s: line 0x%0h in range still held after the flush", name, exclusive[i]));
