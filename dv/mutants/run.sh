@@ -10,97 +10,77 @@ fail() {
 }
 
 ci=0
-if [ "${1:-}" = --ci ]; then
-  ci=1
-  shift
-fi
+[ "${1:-}" = --ci ] && ci=1 && shift
 [ $# -ge 1 ] || fail "usage: run.sh [--ci] BUILD [ID ...]"
-build=$1
+mkdir -p "$1"
+build=$(cd "$1" && pwd)
 shift
 
-root=$(cd "$(dirname "$0")/../.." && pwd)
-here=$root/dv/mutants
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
 jobs=${HWD_MUTANT_JOBS:-$(nproc)}
-timeout_s=${HWD_MUTANT_TIMEOUT:-900}
-start_all=$(date +%s)
-
-# A top-level test of a mutant ends on the testbench's cycle limit at this
-# multiple of the cycles its baseline run took, so a hang ends on the
-# testbench's own watchdog well inside the wall clock.
-cycle_factor=3
-
-mkdir -p "$build"
-build=$(cd "$build" && pwd)
-
 [ "$jobs" -ge 1 ] 2> /dev/null || fail "bad job count $jobs"
-for tool in verilator python3 make timeout cmp; do
-  command -v "$tool" > /dev/null || fail "required tool $tool is not installed"
-done
+start_all=$(date +%s)
+timeout_s=900
+
+# A top-level test of a mutant stops at this multiple of the cycles of its
+# baseline run, so a hang ends on the testbench watchdog well inside the
+# wall clock.
+cycle_factor=3
 
 # =============================================================================
 # Table, waivers, proofs and selection
 # =============================================================================
 
-[ -f "$here/mutants.tsv" ] || fail "no mutant table"
-rows=$(grep -v '^#' "$here/mutants.tsv" | tail -n +2 | grep -v '^$')
-[ -n "$rows" ] || fail "the mutant table has no rows"
-bad=$(echo "$rows" | awk -F'\t' 'NF != 7 || $1 !~ /^m[0-9]+$/ ||
-  $7 !~ /^(top|trk|snp|data):[a-z0-9_]+:[0-9]+$/ { print $1 }')
-[ -z "$bad" ] || fail "malformed table rows: $bad"
+rows=$(grep -v -e '^#' -e '^$' "$here/mutants.tsv" | tail -n +2)
+bad=$(awk -F'\t' 'NF != 7 || $1 !~ /^m[0-9]+$/ ||
+  $7 !~ /^(top|trk|snp|data):[a-z0-9_]+:[0-9]+$/ { print $1 }' <<< "$rows")
+[ -n "$rows" ] && [ -z "$bad" ] || fail "the mutant table is empty or malformed $bad"
 
-# Each line of a waiver or proof list names a row and gives a reason.
 declare -A waived=() proved=()
 read_list() {
-  local file=$here/$1 id reason
   local -n into=$2
-  [ -f "$file" ] || return 0
+  local id reason
+  [ -f "$here/$1" ] || return 0
   while IFS=$'\t' read -r id reason; do
-    case "$id" in '' | \#*) continue ;; esac
+    case $id in '' | \#*) continue ;; esac
     [ -n "${reason// /}" ] || fail "$1: $id gives no reason"
-    echo "$rows" | cut -f1 | grep -qx "$id" || fail "$1: $id names no row"
+    cut -f1 <<< "$rows" | grep -qx -- "$id" || fail "$1: $id names no row"
+    [ -z "${waived[$id]:-}${proved[$id]:-}" ] || fail "row $id is listed twice"
     into[$id]=$reason
-  done < "$file"
+  done < "$here/$1"
 }
 read_list waivers.tsv waived
 read_list proofs.tsv proved
 [ ${#waived[@]} -le 2 ] || fail "${#waived[@]} rows are waived, at most 2 may be"
-for id in "${!proved[@]}"; do
-  [ -z "${waived[$id]:-}" ] || fail "row $id is both waived and proved"
-done
 
 if [ $# -gt 0 ]; then
-  rows=$(echo "$rows" | awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")')
+  rows=$(awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")' <<< "$rows")
 elif [ $ci -eq 1 ]; then
-  [ -f "$here/ci_units.txt" ] || fail "no list of units in CI"
   units=" $(grep -v '^#' "$here/ci_units.txt" | tr -s ' \n' ' ') "
-  rows=$(echo "$rows" | awk -F'\t' -v units="$units" 'index(units, " " $6 " ")')
+  rows=$(awk -F'\t' -v units="$units" 'index(units, " " $6 " ")' <<< "$rows")
 fi
 [ -n "$rows" ] || fail "no mutant rows selected"
 
-proof_rows=$(echo "$rows" | awk -F'\t' -v p=" ${!proved[*]} " 'index(p, " " $1 " ")')
-test_rows=$(echo "$rows" | awk -F'\t' -v p=" ${!proved[*]} " '!index(p, " " $1 " ")')
-if [ -n "$proof_rows" ]; then
-  for tool in eqy yosys; do
-    command -v "$tool" > /dev/null || fail "required tool $tool is not installed"
-  done
-fi
-tests=$(echo "$test_rows" | cut -f7 | grep -v '^$' | sort -u)
+# rows with a proof, or with "!" those with a test
+pick() {
+  awk -F'\t' -v p=" ${!proved[*]} " "$1"'index(p, " " $1 " ")' <<< "$rows"
+}
+tests=$(pick ! | cut -f7 | sort -u)
 
 # =============================================================================
-# Builds
+# Models
 # =============================================================================
 
-# Every run works on one snapshot of the tree. Each copy sits one folder
-# below its own models and Verilator is given relative file names, so the
-# C++ of a mutant differs from the baseline only where the RTL does. The
-# testbench is copied with its times rather than linked, because Verilator
-# resolves links and the makefile would name another folder.
+# Every copy of the tree sits one folder below its models and Verilator is
+# given relative file names, so the C++ of a mutant differs from the
+# baseline only where the RTL does. The testbench is copied rather than
+# linked, because Verilator resolves links into the generated makefile.
 base=$build/base
 src=$base/src
-rm -rf "$src"
+rm -rf "$src" "$base"/*.result
 mkdir -p "$src"
 cp -r "$root/rtl" "$root/dv" "$src/"
-rm -f "$base"/*.built "$base"/*.result
 
 top_of() {
   if [ "$1" = top ]; then
@@ -110,54 +90,45 @@ top_of() {
   fi
 }
 
-# shared package and common cells, then one unit folder with its packages first
+# shared package and cells, then one unit with its packages first
 unit_files() {
   grep -E '^\+incdir|/rtl/(pkg|common)/' rtl/hwd_dcoh.f | sed -e 's|\${HWD_ROOT}/||'
   ls "$1"/*_pkg.sv 2> /dev/null
   ls "$1"/*.sv | grep -v '_pkg\.sv$'
 }
 
-# The flags follow the project's own test runners, except that the C++ is
-# compiled without optimization and the DFG pass is off. DFG numbers its
-# temporaries across the whole design, so with it on a mutant often changes
-# the model header and recompiles every file.
+# The DFG pass is off because it numbers temporaries across the whole
+# design, and with it a one-line mutant often changes the model header and
+# recompiles every file.
 verilate() {
   local copy=$1 tb=$2 out=$3
-  local flags=(--cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -fno-dfg
-    --top-module "$(top_of "$tb")" -Mdir "$out" -o sim -CFLAGS -O0)
-  if [ "$tb" = top ]; then
-    (cd "$copy" && HWD_ROOT=. verilator "${flags[@]}" \
-      --output-split 20000 --output-split-cfuncs 2000 --x-assign unique --x-initial unique \
-      -f rtl/macros.f -f rtl/hwd_dcoh.f +incdir+dv/tb \
-      dv/tb/hwd_tb_pkg.sv dv/tb/hwd_tb_axi.sv dv/tb/hwd_tb_host.sv \
-      dv/tb/hwd_tb_top.sv dv/ref/hwd_ref.c)
-  else
-    # shellcheck disable=SC2046
-    (cd "$copy" && verilator "${flags[@]}" -O2 $(unit_files rtl/"$tb") \
-      dv/unit/"$tb"/"$(top_of "$tb")".sv)
-  fi
+  (
+    cd "$copy" || exit 1
+    if [ "$tb" = top ]; then
+      set -- --output-split 20000 --output-split-cfuncs 2000 --x-assign unique \
+        --x-initial unique -f rtl/macros.f -f rtl/hwd_dcoh.f +incdir+dv/tb dv/tb/hwd_tb_pkg.sv \
+        dv/tb/hwd_tb_axi.sv dv/tb/hwd_tb_host.sv dv/tb/hwd_tb_top.sv dv/ref/hwd_ref.c
+    else
+      set -- -O2 $(unit_files rtl/"$tb") dv/unit/"$tb"/"$(top_of "$tb")".sv
+    fi
+    HWD_ROOT=. verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      -fno-dfg --top-module "$(top_of "$tb")" -Mdir "$out" -o sim -CFLAGS -O0 "$@"
+  )
 }
 
-# A model is verilated into a scratch folder, and only the files that differ
-# from the reference build replace their copies, so make recompiles just
-# those.
+# copy in only the changed files, so make recompiles just those
 finish_model() {
   local tb=$1 out=$2 from=$3 file
-  if [ -n "$from" ]; then
-    rm -rf "$out"
-    cp -a "$from" "$out"
-  fi
+  [ -z "$from" ] || { rm -rf "$out" && cp -a "$from" "$out"; }
   mkdir -p "$out"
   for file in "$out.new"/*; do
-    cmp -s "$file" "$out/$(basename "$file")" || cp "$file" "$out/"
+    cmp -s "$file" "$out/${file##*/}" || cp "$file" "$out/"
   done
   rm -rf "$out.new"
   make -C "$out" -f "V$(top_of "$tb").mk" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 }
 
-# Every step holds one token of a FIFO while it runs, and the makes take
-# more from the same FIFO as GNU make jobserver clients, so no more than the
-# given number of jobs ever run.
+# job tokens, shared with make as jobserver clients
 tokens=$build/tokens
 rm -f "$tokens"
 mkfifo "$tokens"
@@ -174,22 +145,17 @@ give() {
   printf + >&7
 }
 
-# =============================================================================
-# Steps
-# =============================================================================
-
-# A test passes on the terms of the project's own runners. A failure is a
-# kill only when the testbench, an assertion or the cycle watchdog reports
-# it, and a wall-clock timeout or a silent crash decides nothing.
+# pass and fail on the terms of the project's test runners
 run_test() {
   local model=$1 test=$2 log=$3 limit=${4:-} tb name seed args="" rc
+  local pass="^PASS" bad=(-qiE "assertion|%Error|^FAIL")
   IFS=: read -r tb name seed <<< "$test"
   if [ "$tb" = top ]; then
+    pass="^PASS $name\$"
+    bad=(-qE "%Error|%Fatal|^FAIL ")
     args=$(awk -v n="$name" -v s="$seed" \
       '$1 == n && $2 == s { $1 = ""; $2 = ""; print }' "$src/dv/tests/tests.txt")
-    if [ -n "$limit" ] && [[ " $args " != *" +CYCLES="* ]]; then
-      args="$args +CYCLES=$limit"
-    fi
+    [ -z "$limit" ] || [[ " $args " == *" +CYCLES="* ]] || args="$args +CYCLES=$limit"
     args="$args +verilator+seed+$seed +verilator+rand+reset+2"
   fi
   # shellcheck disable=SC2086
@@ -197,10 +163,7 @@ run_test() {
   rc=$?
   if [ $rc -eq 124 ]; then
     echo timeout
-  elif [ $rc -eq 0 ] && { { [ "$tb" = top ] && grep -qx "PASS $name" "$log" &&
-    ! grep -qE "%Error|%Fatal|^FAIL " "$log"; } ||
-    { [ "$tb" != top ] && grep -q "^PASS" "$log" &&
-      ! grep -qiE "assertion|%Error|^FAIL" "$log"; }; }; then
+  elif [ $rc -eq 0 ] && grep -q "$pass" "$log" && ! grep "${bad[@]}" "$log"; then
     echo pass
   elif grep -qiE "^FAIL|%Error|%Fatal|assertion|TB ERROR|REF ERROR" "$log"; then
     echo fail
@@ -209,38 +172,14 @@ run_test() {
   fi
 }
 
-# Replace the named line, or the one line elsewhere in the file that holds
-# the old text when the line has moved.
-plant() {
-  python3 - "$@" << 'EOF'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if not (number <= len(lines) and lines[number - 1].strip() == old):
-    found = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
-    if len(found) != 1:
-        sys.exit(1)
-    number = found[0]
-text = lines[number - 1]
-lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
-open(path, "w").write("\n".join(lines))
-EOF
-}
-
-record() {
-  printf '%s\t%s\t%s\t%s\t%s\n' "$1" "$2" "$3" "$(( $(date +%s) - $4 ))" "$5" > "$build/$1/result"
-}
-
-# A baseline builds once per testbench and keeps its objects, so a later
-# run only recompiles what changed. Its tests run on the default limit.
+# one build per testbench, kept so that later runs recompile only changes
 baseline() {
-  local tb=$1 test verdict=built
+  local tb=$1 test built=1
   rm -rf "$base/$tb.new"
   verilate "$src" "$tb" "$base/$tb.new" > "$base/$tb.build.log" 2>&1 &&
-    finish_model "$tb" "$base/$tb" "" >> "$base/$tb.build.log" 2>&1 || verdict="build error"
-  echo "$verdict" > "$base/$tb.built"
-  for test in $(echo "$tests" | grep "^$tb:"); do
-    if [ "$verdict" = built ]; then
+    finish_model "$tb" "$base/$tb" "" >> "$base/$tb.build.log" 2>&1 || built=0
+  for test in $(grep "^$tb:" <<< "$tests"); do
+    if [ $built -eq 1 ]; then
       run_test "$base/$tb" "$test" "$base/$test.log" > "$base/$test.result.new"
     else
       echo "not built" > "$base/$test.result.new"
@@ -250,81 +189,35 @@ baseline() {
   give
 }
 
-# Copy the sources, plant the fault and verilate, then give the token back
-# while the baseline is awaited, and compile against it and run the test.
-mutant() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir=$build/$id tb=${test%%:*} start built verdict reason limit=""
-  start=$(date +%s)
-  rm -rf "$dir"
-  mkdir -p "$dir/src"
-  cp -r "$src/rtl" "$dir/src/"
-  cp -rp "$src/dv" "$dir/src/"
-  if ! plant "$dir/src/$file" "$line" "$old" "$new"; then
-    record "$id" gone "$test" "$start" "line not found in $file"
-    give
-    return
-  fi
-  verilate "$dir/src" "$tb" "$dir/model.new" > "$dir/build.log" 2>&1
-  built=$?
-  give
-  while [ ! -f "$base/$test.result" ]; do
-    sleep 1
-  done
-  take
+# =============================================================================
+# Rows
+# =============================================================================
 
-  reason=""
-  if [ "$(cat "$base/$tb.built")" != built ]; then
-    verdict="not run"
-    reason="the baseline does not build"
-  elif [ $built -ne 0 ] ||
-    ! finish_model "$tb" "$dir/model" "$base/$tb" >> "$dir/build.log" 2>&1; then
-    verdict="build error"
-    reason="see $dir/build.log"
-  elif [ "$(cat "$base/$test.result")" != pass ]; then
-    verdict="not run"
-    reason="the test fails without the mutant"
-  else
-    if [ "$tb" = top ]; then
-      limit=$(sed -n 's/^\([0-9][0-9]*\) cycles simulated$/\1/p' "$base/$test.log" | tail -n 1)
-      limit=$(( ${limit:-0} * cycle_factor ))
-    fi
-    if [ "$tb" = top ] && [ "$limit" -eq 0 ]; then
-      verdict="no verdict"
-      reason="the baseline log gives no cycle count"
-    else
-      verdict=$(run_test "$dir/model" "$test" "$dir/test.log" "$limit")
-      reason=$(grep -m1 -iE "^FAIL|%Error|%Fatal|assertion|TB ERROR|REF ERROR" \
-        "$dir/test.log" | cut -c1-110)
-      case $verdict in
-        pass) verdict=survived ;;
-        fail) verdict=killed ;;
-        timeout) reason="no verdict after ${timeout_s}s" ;;
-        *) reason=$verdict; verdict="no verdict" ;;
-      esac
-    fi
-  fi
-  record "$id" "$verdict" "$test" "$start" "$reason"
-  rm -rf "$dir/model" "$dir/model.new"
-  give
+# the named line, or the one line elsewhere that holds the old text
+plant() {
+  python3 - "$@" << 'EOF'
+import sys
+path, at, old, new = sys.argv[1], int(sys.argv[2]) - 1, sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+found = [i for i, text in enumerate(lines) if text.strip() == old]
+if at not in found:
+    if len(found) != 1:
+        sys.exit(1)
+    at = found[0]
+lines[at] = lines[at][:len(lines[at]) - len(lines[at].lstrip())] + new
+open(path, "w").write("\n".join(lines))
+EOF
+}
+
+record() {
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$1" "$2" "$(( $(date +%s) - start ))" "$3" > "$dir/result"
 }
 
 # Equivalence of the mutated module with the original, read for synthesis
-# so that assertions drop out. Registers are matched by name and every
-# partition must be proved. Plain SAT stalls on the wide address compares of
-# two identical cones, so a partition it cannot settle in 20 s goes to PDR.
+# so that assertions drop out. Plain SAT stalls on the wide address compares
+# of two identical cones, so a partition it cannot settle in 20 s goes to PDR.
 prove() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir=$build/$id start module files side reason
-  start=$(date +%s)
-  rm -rf "$dir"
-  mkdir -p "$dir/src"
-  cp -r "$src/rtl" "$dir/src/"
-  if ! plant "$dir/src/$file" "$line" "$old" "$new"; then
-    record "$id" gone "$test" "$start" "line not found in $file"
-    give
-    return
-  fi
+  local module files side reason
   module=$(basename "$file" .sv)
   files=$(cd "$src" && unit_files "$(dirname "$file")" | tr '\n' ' ')
   {
@@ -338,44 +231,94 @@ prove() {
   } > "$dir/equiv.eqy"
   if (cd "$dir" && timeout "$timeout_s" eqy -f -j 1 equiv.eqy > eqy.log 2>&1) &&
     [ -f "$dir/equiv/PASS" ] && grep -q "DONE (PASS, rc=0)" "$dir/eqy.log"; then
-    record "$id" proved "eqy:$module" "$start" ""
+    record proved "eqy:$module" ""
   else
     reason=$(grep -m1 -E "Could not prove|ERROR|Error" "$dir/eqy.log" | cut -c1-110)
-    record "$id" "not proved" "eqy:$module" "$start" "${reason:-see $dir/eqy.log}"
+    record "not proved" "eqy:$module" "${reason:-see $dir/eqy.log}"
+  fi
+}
+
+# The token is given back while the baseline is awaited, so a mutant that
+# has verilated never holds up the baseline it depends on.
+mutant() {
+  local tb=${test%%:*} built result verdict reason="" limit=""
+  verilate "$dir/src" "$tb" "$dir/model.new" > "$dir/build.log" 2>&1
+  built=$?
+  give
+  while [ ! -f "$base/$test.result" ]; do
+    sleep 1
+  done
+  take
+
+  result=$(cat "$base/$test.result")
+  if [ "$tb" = top ]; then
+    limit=$(sed -n 's/^\([0-9][0-9]*\) cycles simulated$/\1/p' "$base/$test.log" 2> /dev/null | tail -n 1)
+    limit=$(( ${limit:-0} * cycle_factor ))
+  fi
+  if [ "$result" != pass ]; then
+    verdict="not run" reason="the baseline gives $result"
+  elif [ $built -ne 0 ] ||
+    ! finish_model "$tb" "$dir/model" "$base/$tb" >> "$dir/build.log" 2>&1; then
+    verdict="build error" reason="see $dir/build.log"
+  elif [ "$limit" = 0 ]; then
+    verdict="no verdict" reason="the baseline log gives no cycle count"
+  else
+    verdict=$(run_test "$dir/model" "$test" "$dir/test.log" "$limit")
+    reason=$(grep -m1 -iE "^FAIL|%Error|%Fatal|assertion|TB ERROR|REF ERROR" \
+      "$dir/test.log" | cut -c1-110)
+    case $verdict in
+      pass) verdict=survived ;;
+      fail) verdict=killed ;;
+      timeout) reason="no verdict after ${timeout_s}s" ;;
+      *) reason=$verdict verdict="no verdict" ;;
+    esac
+  fi
+  record "$verdict" "$test" "$reason"
+  rm -rf "$dir/model" "$dir/model.new"
+}
+
+# plant in a fresh copy, then prove or test
+row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$7 dir=$build/$1 start
+  start=$(date +%s)
+  rm -rf "$dir"
+  mkdir -p "$dir/src"
+  cp -r "$src/rtl" "$dir/src/"
+  if ! plant "$dir/src/$file" "$line" "$old" "$new"; then
+    record gone "$test" "line not found in $file"
+  elif [ -n "${proved[$id]:-}" ]; then
+    prove
+  else
+    cp -rp "$src/dv" "$dir/src/"
+    mutant
   fi
   give
 }
 
+launch() {
+  while IFS=$'\t' read -r -a fields; do
+    take
+    row "${fields[@]}" &
+  done
+}
+
 # =============================================================================
-# Run
+# Run and report
 # =============================================================================
 
-# proofs first, as they take longest, then the baselines and the mutants
-while IFS=$'\t' read -r id file line old new _ test <&3; do
-  [ -n "$id" ] || continue
-  take
-  prove "$id" "$file" "$line" "$old" "$new" "$test" &
-done 3<<< "$proof_rows"
-
-for tb in $(echo "$tests" | cut -d: -f1 | sort -u); do
+# proofs first, as they take longest
+launch < <(pick "")
+for tb in $(cut -d: -f1 <<< "$tests" | sort -u); do
   take
   echo "baseline: building $tb"
   baseline "$tb" &
 done
-
-while IFS=$'\t' read -r id file line old new _ test <&3; do
-  [ -n "$id" ] || continue
-  take
-  mutant "$id" "$file" "$line" "$old" "$new" "$test" &
-done 3<<< "$test_rows"
+launch < <(pick !)
 wait
 exec 7>&-
 rm -f "$tokens"
 
-# =============================================================================
-# Report
-# =============================================================================
-
+# baselines
 base_fail=0
 for test in $tests; do
   result=$(cat "$base/$test.result" 2> /dev/null || echo "no result")
@@ -383,37 +326,23 @@ for test in $tests; do
   [ "$result" = pass ] || base_fail=1
 done
 
-killed=0
-survived=0
-excused=0
-equivalent=0
-other=0
-while IFS=$'\t' read -r id _ <&3; do
-  if [ ! -f "$build/$id/result" ]; then
-    printf '%-5s %s\n' "$id" "no result"
-    other=$((other + 1))
-    continue
-  fi
+# rows and summary
+declare -A count=()
+for id in $(cut -f1 <<< "$rows"); do
+  [ -f "$build/$id/result" ] || { printf '%-5s no result\n' "$id" && continue; }
   IFS=$'\t' read -r _ verdict test seconds reason < "$build/$id/result"
-  case $verdict in
-    killed) killed=$((killed + 1)) ;;
-    proved)
-      equivalent=$((equivalent + 1))
-      reason=${proved[$id]:0:110} ;;
-    survived)
-      if [ -n "${waived[$id]:-}" ]; then
-        excused=$((excused + 1))
-        verdict=waived
-        reason=${waived[$id]:0:110}
-      else
-        survived=$((survived + 1))
-      fi ;;
-    *) other=$((other + 1)) ;;
-  esac
+  [ "$verdict" != proved ] || reason=${proved[$id]:0:110}
+  if [ "$verdict" = survived ] && [ -n "${waived[$id]:-}" ]; then
+    verdict=waived reason=${waived[$id]:0:110}
+  fi
+  count[$verdict]=$(( ${count[$verdict]:-0} + 1 ))
   printf '%-5s %-12s %-26s %5ss  %s\n' "$id" "$verdict" "$test" "$seconds" "$reason"
-done 3<<< "$rows"
+done
 
-echo "$killed killed, $equivalent proved equivalent, $survived survived," \
-  "$excused waived, $other without a verdict in $(( $(date +%s) - start_all ))s"
+other=$(( $(wc -l <<< "$rows") - ${count[killed]:-0} - ${count[proved]:-0} -
+  ${count[survived]:-0} - ${count[waived]:-0} ))
+echo "${count[killed]:-0} killed, ${count[proved]:-0} proved equivalent," \
+  "${count[survived]:-0} survived, ${count[waived]:-0} waived, $other without a verdict" \
+  "in $(( $(date +%s) - start_all ))s"
 [ $base_fail -eq 0 ] || fail "a baseline test does not pass"
-[ $survived -eq 0 ] && [ $other -eq 0 ]
+[ "${count[survived]:-0}" -eq 0 ] && [ $other -eq 0 ]
