@@ -621,7 +621,9 @@ unless named as unit tests, and models are those of ``make model``.
        ends once the bank's snoop queue empties, and that the other banks go
        on. A limit on snoop runs was reviewed and not taken (rows Q12 to
        Q18). Listed in the known issues.
-     - STREAM_TESTS
+     - ``stream_snoop_read``, ``stream_snoop_write``, ``stream_snoop_fwd``,
+       ``stream_snoop_flush`` (known issues: each access waits for the whole
+       stream and is answered 1 to 2 cycles after it)
    * - Q11
      - A snoop accepted on a tracker whose data is in starts a budget too, so
        budgets start up to four per cycle, and the plan's own figure for
