@@ -384,11 +384,19 @@ and the hold window                         tests ``drain_one``, ``drain_two``, 
                                             ``random``, ``host_only``
 snoop waits of the open review rows         ``wait_late_park``, ``wait_three_budgets``
 (P1, N22), listed as known issues
+snoop parked behind read halves that        ``wait_snoop_macro`` (known issue), ``wait_lane_run``
+snoops keep from their macro (Q1), or
+behind a run of one macro in both lanes
+(Q6)
 queued snoops behind parked completions     ``wait_queue_parked``
 (P9) and 32 results at once                 ``wait_results_burst``
 a port's other banks not delayed by a       ``bank_block_port``, ``flush_retry_room``
 blocked bank
 ==========================================  ======================================================
+
+``wait_lane_run`` queues at most about 37 halves of its run ahead of the
+measured halves, against the 31 in each lane of review row Q6, because the
+run drains while the host sends it and a bank has only 64 trackers.
 
 ``wait_displaced`` displaces its plain completion only through losses to
 queued snoops. The whole loss budget of the bound, with tag writes and fill
