@@ -550,7 +550,8 @@ unless named as unit tests, and models are those of ``make model``.
        behind 8 of them is answered about 55 cycles after its last half.
      - Missed bound
      - Open. The plan states the case. Listed in the known issues.
-     - none (found by reading)
+     - ``wait_snoop_macro`` (known issue: 62 cycles behind 8 halves, 51
+       behind 6)
    * - Q2
      - The snoop bound section still gave the old drain for every busy
        macro.
@@ -589,9 +590,12 @@ unless named as unit tests, and models are those of ``make model``.
        macro takes one half per cycle, and the first draft had dropped the
        sentence that left this wait outside the budgets.
      - Missed bound
-     - Open. The plan states the case, about 90 cycles. Listed in the known
-       issues.
-     - none (found by reading)
+     - Open. The plan states the case, about 90 cycles. A test could not set
+       up more than about 37 halves ahead across both lanes, because a bank
+       has 64 trackers and a port 64 read lines, and it measured 39 cycles.
+       Listed in the known issues, because port ops that take the macro at
+       the hold's full limit would give about 60.
+     - ``wait_lane_run`` (39 cycles)
    * - Q7
      - The hold also rose on a conflict between two read halves or with a
        snoop, completion or replay, which holding ports cannot clear, and
