@@ -49,9 +49,9 @@ export SKIP_LAST_GASP      = 1
 # clear of the few picoseconds that routing parasitics add.
 export HOLD_SLACK_MARGIN   = 20
 
-# The snoop engine's fast corner gives about 3,000 hold endpoints after clock
-# tree synthesis, and at 20 ps the repair stops at its buffer limit with its
-# worst path still at -38 ps, so the engine is repaired to 10 ps.
+# The snoop engine is repaired to 10 ps, the margin of its layouts so far.
+# With the hold uncertainty of the setup check it had about 3,000 hold
+# endpoints, and at 20 ps the repair stopped at its buffer limit.
 ifeq ($(DESIGN_NAME),hwd_snoop_eng)
 export HOLD_SLACK_MARGIN   = 10
 endif

@@ -6,7 +6,11 @@ set clk_period 2604
 set io_delay   [expr {$clk_period * 0.3}]
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+# Hold is checked against the same clock edge, so cycle jitter does not enter
+# it, and after clock tree synthesis the skew is propagated, not estimated.
+# Its uncertainty therefore covers only on-chip variation.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold  10 [get_clocks clk]
 
 # Reset is asynchronous and leaves through a synchronizer, so it is not timed.
 set_false_path -from [get_ports rst_ni]
