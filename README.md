@@ -242,18 +242,18 @@ its small size configuration still to 1,380,283 cells (synthesis by
 `make gls`), both far past what routes on one machine in hours. `make pnr`
 therefore lays out one copy of each unit at the small size, alone, with the
 stock OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraints.sdc`:
-one 384 MHz clock, 30% core utilization, corners WC and BC, and on every
-data port a maximum delay of 30% of the clock and a minimum delay of 10% on
-inputs and 0 on outputs. The minimum input delay stands for the clock
+one 384 MHz clock with 50 ps of setup and 10 ps of hold uncertainty, 30%
+core utilization, corners WC and BC, and on every data port a maximum delay
+of 30% of the clock and a minimum delay of 10% on inputs and 0 on outputs. The minimum input delay stands for the clock
 insertion delay of the neighbouring unit that launches the input, which a
 unit laid out alone does not see. `syn/pnr_report.py` reads the flow's
 reports and prints the figures below, failing on a missing report or section.
 
 Only the tracker slice has been laid out to the end. The table below gives
 its two runs (`make pnr`, small size), both on the RTL before the fill hold,
-which does not change the slice. The first run missed fast-corner hold by
-1.7 ps, so the flow now repairs hold with a margin of 20 ps, and the second
-run passes.
+which does not change the slice, and both with 50 ps of hold uncertainty.
+The first run missed fast-corner hold by 1.7 ps, so the flow now repairs
+hold with a margin of 20 ps, and the second run passes.
 
 | Unit | Run | Cells | Core (um2) | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|---|
@@ -272,8 +272,22 @@ memory and processors to the test runs. In the second:
 | `hwd_data_array` | synthesis | stopped to free memory |
 | `hwd_victim_buf`, `hwd_chan_ctrl` | not started | no time left |
 
-A unit's detailed routing needs 6 to 8 GB and about an hour, so on this
-24 GB machine one unit at a time can be routed beside other work.
+On this revision three units were run again, one at a time, each through
+`syn/run_pnr.sh` with the unit list cut to it. Until then the hold checks
+carried the 50 ps uncertainty of the setup checks, and the hold repair put a
+buffer on nearly every short path. The hold uncertainty is now 10 ps,
+because hold compares one clock edge with itself.
+
+| Unit | Hold uncertainty | Furthest step | Reason it ended |
+|---|---|---|---|
+| `hwd_chan_ctrl` | 50 ps | clock tree synthesis | the hold repair reached its buffer limit (8,105 buffers, 7,067 endpoints, worst -118 ps) |
+| `hwd_chan_ctrl` | 10 ps | detailed routing, started | clock tree synthesis passed (6,173 hold buffers, worst hold +20 ps), and routing was stopped to leave memory to the whole-design timing |
+| `hwd_victim_buf` | 50 ps | detailed routing, first pass 60% done with 3,943 violations | ran out of memory (10.3 GB) |
+| `hwd_snoop_eng` | 10 ps | detailed routing, second pass, 14,211 violations after the first | clock tree synthesis passed (49 hold buffers, 78 endpoints), and routing ran out of memory (10.8 GB) beside the whole-design timing |
+
+A unit's detailed routing needs 8 to 11 GB and about an hour, so on this
+24 GB machine one unit at a time can be routed, and only while no
+whole-design timing or top-level build runs beside it.
 
 `make gls` checks the small size netlists, which it takes from
 `syn/synth_unit.sh` and reuses only while their sources are unchanged. Each
@@ -319,5 +333,5 @@ reported without failing CI.
 | The H2D credit counter is proved at depth 16, not 32 | the proof at the product's depth of 32 passes but takes 64 s to over 240 s on a loaded machine |
 | Synthesis is one revision old, and its worst path keeps only +125.6 ps before placement | the last `make synth` ran on the RTL before the fill hold (see above); its worst register path, from the snoop engine's presented op through the slice's address compare and the bank grant into the port, keeps +125.6 ps before placement with an ideal clock, which placement and clock skew are likely to use up, and it has not been laid out |
 | Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; their recovery checks fail by up to 287.9 ns on 48,096 pins (`make synth`) |
-| `make pnr` has not passed | only the tracker slice was laid out to the end, and passes on its second run; the other six units ended before the end of their second attempts, in routing for the snoop engine and the bank pipeline for want of memory, and earlier for the rest (see above) |
+| `make pnr` has not passed | only the tracker slice was laid out to the end, and passes on its second run. The snoop engine (three runs), the bank pipeline and the victim buffer ran out of memory in detailed routing, the channel controller passed clock tree synthesis on its second run and its routing was stopped, and the port and the data array did not get past placement in their two runs (see above). The snoop engine's first routing pass left 14,211 violations, so its routing may not converge at 30% utilization either |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
