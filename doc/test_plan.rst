@@ -388,6 +388,8 @@ queued snoops behind parked completions     ``wait_queue_parked``
 (P9) and 32 results at once                 ``wait_results_burst``
 a port's other banks not delayed by a       ``bank_block_port``, ``flush_retry_room``
 blocked bank
+full snoop queue after partial write        ``race_queue_partial_miss``
+misses (Q15), listed as a known issue
 ==========================================  ======================================================
 
 ``wait_displaced`` displaces its plain completion only through losses to

@@ -353,6 +353,7 @@ module hwd_tb_top;
   `include "hwd_tb_tests_edge.svh"
   `include "hwd_tb_tests_cover.svh"
   `include "hwd_tb_tests_drain.svh"
+  `include "hwd_tb_tests_queue.svh"
 
   // ===========================================================================
   // Test selection
@@ -389,7 +390,8 @@ module hwd_tb_top;
     string key   = {" ", name, " "};
     string names = {TestNames, RaceTestNames, PeriphTestNames, OwnTestNames, BoundTestNames,
                     WaysTestNames, ResendTestNames, AxiTestNames, SweepTestNames,
-                    WaitTestNames, EdgeTestNames, CoverTestNames, DrainTestNames};
+                    WaitTestNames, EdgeTestNames, CoverTestNames, DrainTestNames,
+                    QueueTestNames};
     for (int i = 0; i + key.len() <= names.len(); i++)
       if (names.substr(i, i + key.len() - 1) == key) return 1'b1;
     return 1'b0;
