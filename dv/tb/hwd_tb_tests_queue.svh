@@ -102,6 +102,7 @@
   longint partial_miss_plain_worst;
   int     partial_miss_aligned[PartialMissRounds];
   int     partial_miss_runs;
+  int     partial_miss_over;
 
   // ===========================================================================
   // One alignment
@@ -305,13 +306,15 @@
       if (req_at[w] < -PartialMissWindow || req_at[w] > 0) aligned = 1'b0;
     end
 
-    $display("%s: %s, queued snoop accepted %0d cycles %s, %s, %s", "queue_partial_miss", what,
-             run_at - accept_at, "before the first parked response",
+    $display("%s: %s, %0d snoops outstanding, queued snoop accepted %0d cycles %s, %s, %s",
+             "queue_partial_miss", what, partial_miss_out_max, run_at - accept_at,
+             "before the first parked response",
              writes ? $sformatf("RdOwn at %0d and %0d", req_at[0], req_at[1]) : "no writes",
              $sformatf("%0d fill stall cycles, worst queued response %0d cycles",
                        drain_stalls(start, run_at + PartialMissLimit), worst));
 
     if (aligned) partial_miss_aligned[round]++;
+    if (worst > PartialMissLimit) partial_miss_over++;
     if (!writes && worst > partial_miss_plain_worst) partial_miss_plain_worst = worst;
     if (writes && worst > partial_miss_worst) begin
       partial_miss_worst       = worst;
@@ -348,6 +351,7 @@
     partial_miss_worst       = 0;
     partial_miss_plain_worst = 0;
     partial_miss_runs        = 0;
+    partial_miss_over        = 0;
 
     for (int round = 0; round < PartialMissRounds; round++) begin
       partial_miss_aligned[round] = 0;
@@ -360,8 +364,9 @@
              partial_miss_worst, $sformatf("(round %0d, snoops at %0d, writes at %0d)",
                                            partial_miss_worst_round, partial_miss_worst_snoop,
                                            partial_miss_worst_write), PartialMissLimit);
-    $display("queue_partial_miss: worst queued response %0d cycles without the writes",
-             partial_miss_plain_worst);
+    $display("queue_partial_miss: worst queued response %0d cycles without the writes, %s",
+             partial_miss_plain_worst, $sformatf("%0d of %0d alignments over the bound",
+                                                 partial_miss_over, partial_miss_runs));
     for (int round = 0; round < PartialMissRounds; round++) begin
       $display("queue_partial_miss: round %0d, %0d alignments with both RdOwn within %0d %s",
                round, partial_miss_aligned[round], PartialMissWindow,
