@@ -396,6 +396,8 @@ port requests and flush ops of a bank held  ``stream_snoop_read``, ``stream_snoo
 back by one snoop per cycle (Q10), listed   ``stream_snoop_fwd``, ``stream_snoop_flush``
 as known issues, and the 40-cycle bound of
 the snoops
+full snoop queue after partial write        ``race_queue_partial_miss``
+misses (Q15), listed as a known issue
 ==========================================  ======================================================
 
 ``wait_lane_run`` queues at most about 37 halves of its run ahead of the
