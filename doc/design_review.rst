@@ -661,9 +661,10 @@ unless named as unit tests, and models are those of ``make model``.
        after A and a tag write at T2, so two such writes granted just before
        a full snoop queue forms bring its worst case to 41 cycles.
      - Missed bound
-     - Open. The plan gives 41 for the full queue. Listed in the known
-       issues.
-     - none (found by reading)
+     - Open. The plan gives 41 for the full queue. A test with 30 parked
+       completions and 2 queued snoops behind one or two such writes
+       measured 42, and one write is enough. Listed in the known issues.
+     - ``race_queue_partial_miss`` (known issue: 42 cycles)
    * - Q16
      - The drain of a queue of 8 snoops can hold three completions, not two,
        so it gives 27 cycles rather than 26.

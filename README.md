@@ -136,6 +136,7 @@ RTL. Targets are those of the requirements.
 | Snoops accepted on trackers whose data is in, among budgets starting three per cycle with four fill stall pairs, response after acceptance | 40 cycles | 39 cycles (seed 1), 41 cycles (seed 2), missed (known issue) | `make test` (`wait_late_park`) |
 | Three budgets starting per cycle for 10 cycles with four fill stall pairs in the run, response after the last GO or half | 40 cycles | 41 cycles (seed 1), 42 cycles (seed 2), missed (known issue) | `make test` (`wait_three_budgets`) |
 | Snoop parked on an ownership read whose last half waits behind 8 (or 6) read halves of a macro that SnpCur to M lines keep busy behind a snoop backlog, response after the last half | 40 cycles | 62 cycles (51 behind 6), missed (known issue) | `make test` (`wait_snoop_macro`) |
+| 32 snoops outstanding for one bank (30 parked, 2 queued) just after one or two partial write misses, response after acceptance | 40 cycles | 42 cycles (seeds 1 and 2), missed (known issue) | `make test` (`race_queue_partial_miss`) |
 | Snoop parked on a tracker whose half waits in both H2D Data lanes behind a run of halves of another bank's busy macro (36 to 37 halves ahead), response after the last half | 40 cycles | 39 cycles | `make test` (`wait_lane_run`) |
 | Port access to a bank that the host snoops once per cycle for 3,000 cycles, response after the stream's last snoop response; snoop response; read of another bank | none stated (strict snoop priority); 40 cycles; 8 cycles | read 1 cycle, write B 2 cycles, flush by range 1,024 cycles (as on an idle bank); 9 cycles; 7 cycles | `make test` (`stream_snoop_read`, `stream_snoop_write`, `stream_snoop_fwd`, `stream_snoop_flush`, known issues against the limits of a grant share that was not taken) |
 | Flush by range under traffic: lines lost, left owned, written twice | 0 | 0, 0, 0 (15 owned lines written back or forwarded) | `make test` (`uc5_flush_traffic`) |
@@ -324,7 +325,7 @@ reported without failing CI.
 | A snoop parked after its tracker's data lags its budget | its tracker's age starts at the park, about 6 cycles after the budget, so among budgets starting three per cycle `wait_late_park` answers it 39 (seed 1) and 41 (seed 2) cycles after acceptance (review row P1). An order by acceptance stamps was built and reviewed, but fired the scheduler's order assertions in `wait_three_budgets` and was not taken |
 | Read halves on a macro that snoops keep busy drain slowly | the fill hold frees a macro that port ops keep busy (`wait_read_drain` 21 cycles, `wait_lane_drain` 17), but not one that snoops to M lines of one way keep busy in every cycle behind a snoop backlog, where queued read halves are written only in fill stall pairs, and `wait_snoop_macro` answers a snoop parked on an ownership read behind 8 of them 62 cycles after its last half (review row Q1). A half behind a long run of halves of one macro of another bank in both H2D Data lanes gives 39 cycles in `wait_lane_run`, which could set up no more than about 37 halves ahead, but port ops taking the macro at the fill hold's full limit would give about 60 by reading (review row Q6) |
 | A queue of 8 snoops behind parked completions | completions with a parked snoop rank above queued snoops, so by reading a queued snoop can be answered 42 cycles after acceptance against the plan's 27; `wait_queue_parked` measures 39 (review rows P9, Q16) |
-| A full snoop queue just after partial write misses | a partial port write that misses leaves two bubbles, a merge bubble and a tag write, so two such writes granted just before 32 snoops queue for one bank bring the plan's worst case to 41 cycles against 40 (review row Q15, found by reading) |
+| A full snoop queue just after partial write misses | a partial port write that misses leaves two bubbles, a merge bubble and a tag write, so such a write granted just before 32 snoops queue for one bank (30 parked completions and 2 queued snoops) brings the worst response to 42 cycles after acceptance in `race_queue_partial_miss` (41 without read misses in the run, 39 without the write), against 40 (review row Q15) |
 | A stream of snoops holds back a bank's device requests | the requirements give snoops strict priority over device requests, so a host that keeps one bank's snoop queue from emptying holds back that bank's port requests, replays and flush ops for as long as it does so; the other banks go on (review row Q10). Under a 3,000-cycle stream, `stream_snoop_read` measures a read hit of the streamed bank at 3,012 cycles, 1 cycle after the stream ends, and the four stream tests are listed in `dv/tests/known_issues.txt`. A share of grants for device requests while snoops wait was reviewed and not taken, because it breaks the strict priority and the 40-cycle bound of a full snoop queue (rows Q12 to Q18) |
 | 32 snoops answered at once | the snoop engine sends one response per cycle, so the proof's argument gives up to 33 cycles from a snoop's result to its response at the product size, and with the slice's path to the result about 8 cycles the 40-cycle bound of a waiting snoop may be missed when all 32 results come together (found by reasoning); `wait_results_burst` measures 35 |
 | The port's per-ID order is checked to depth 12 only | abc pdr ran 20 minutes without closing it, and the check narrows its inputs to two IDs, bursts of one or two beats and lines of bank 0 |
