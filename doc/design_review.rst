@@ -619,7 +619,7 @@ unless named as unit tests, and models are those of ``make model``.
      - A host that sends one snoop per cycle to one bank holds back its port
        requests, replays and flush ops without limit, because they are
        granted only when no snoop waits.
-     - Hang
+     - Hang (wait set by the host)
      - Kept, because the requirements give snoops strict priority over device
        requests. The plan now states that the wait is set by the host and
        ends once the bank's snoop queue empties, and that the other banks go
