@@ -162,8 +162,8 @@ bounded, because neither k-induction nor abc pdr closes them: the bank
 queue's retry room (depth 12) and the port's per-ID order of R bursts and B
 responses (depth 12, two IDs, bursts of one or two beats). Each property is
 also a concurrent assertion in the RTL, on in every simulation. On this
-revision the sixteen took 188 s in all, run side by side, the longest 87 s
-(the bank queue's retry room). One wrong line planted in a copy of each
+revision all sixteen passed, run side by side, the longest in 87 s (the
+bank queue's retry room). One wrong line planted in a copy of each
 block made its check fail. The victim buffer proof found a fault that no
 simulation showed: a signed cast used as an index gave two banks the same
 victim entry after synthesis, and it is fixed.
