@@ -274,25 +274,52 @@ A unit's detailed routing needs 6 to 8 GB and about an hour, so on this
 
 `make gls` checks the small size netlists, which it takes from
 `syn/synth_unit.sh` and reuses only while their sources are unchanged. Each
-unit's netlist is started from X in Icarus, reset with its inputs at 0, and
-every single-bit control output must then be known. On the RTL before the
-fill hold all seven units passed (`hwd_trk_slice` 16, `hwd_bank_pipe` 30,
-`hwd_snoop_eng` 8, `hwd_victim_buf` 9, `hwd_chan_ctrl` 36, `hwd_axi_port` 23
-and `hwd_data_array` 7 control outputs). The top-level testbench is then
-built at the small size in Verilator with the snoop engine and the victim
-buffer replaced by their netlists. On this revision, whose snoop engine and
-victim buffer are those of the netlists, `syn/run_gls.sh` with
-`HWD_GLS_UNITS="hwd_snoop_eng hwd_victim_buf"` passed both reset checks and
-`read_miss_hit` and `coh_random` (seeds 1 and 2) on the gates; the other
-five reset checks were not repeated on this revision. `coh_random` used to
-fail on the gates because the library's flop models, compiled by Verilator,
-let a flop take its driver's new value at the same clock edge. The Verilator
-build now takes flops and latches from `dv/gls/hwd_gls_seq_cells.v`, and
-Icarus keeps the library's models, which carry X. The channel controller is
-not swapped, because top-level assertions and cover points read signals
-inside it. The directed Icarus test of the whole block (`dv/gls`,
-`HWD_GLS_TOP=1`) passes on the RTL, but its netlist needs more memory than
-this machine has, so it was not run on gates.
+unit's netlist (copy 0 where the unit has several) is started from X in
+Icarus and reset with its inputs at 0. Every control output bit must then be
+known from the second reset cycle until 300 cycles after reset. Control
+outputs are the single-bit outputs and the valid, ready, credit, grant, pop
+and kick vectors of up to 16 bits. Data outputs are not checked, and most of
+their bits are still unknown after reset because data registers have no
+reset.
+
+The last full run of `make gls` was on this revision's RTL. Its reset
+checks gave the results below.
+
+| Unit | Control output bits | Unknown before reset | Result |
+|---|---|---|---|
+| `hwd_trk_slice` | 16 | 15 | passes |
+| `hwd_bank_pipe` | 30 | 18 | passes |
+| `hwd_snoop_eng` | 8 | 8 | passes |
+| `hwd_victim_buf` | 9 | 8 | passes |
+| `hwd_chan_ctrl` | 36 | 30 | passes |
+| `hwd_axi_port` | 23 | 19 | passes |
+| `hwd_data_array` | 8 | 8 | passes |
+
+The data array has one more control output than before, the fill hold
+(`fill_hold_o`).
+
+The top-level testbench is then built at the small size in Verilator with
+the snoop engine and the victim buffer replaced by their netlists. The same
+run gave the test results below.
+
+| Test | Seed | Cycles | Test figures | Result |
+|---|---|---|---|---|
+| `read_miss_hit` | 1 | 258 | read hit latency 7 cycles | passes |
+| `coh_random` | 1 | 12,283 | 163 snoops, worst response 17 cycles | passes |
+| `coh_random` | 2 | 12,114 | 136 snoops, worst response 13 cycles | passes |
+
+From an empty build folder the run took 15 minutes, of which the seven unit
+syntheses took 10 and the Verilator build 3.
+
+The Verilator build takes flops and latches from
+`dv/gls/hwd_gls_seq_cells.v`, because the library's flop models, compiled by
+Verilator, let a flop take its driver's new value at the same clock edge,
+which made `coh_random` fail on the gates. Icarus keeps the library's
+models, which carry X. The channel controller is not swapped, because
+top-level assertions and cover points read signals inside it. The directed
+Icarus test of the whole block (`dv/gls`, `HWD_GLS_TOP=1`) passes on the
+RTL, but its netlist needs more memory than this machine has, so it was not
+run on gates.
 
 ## Known issues
 
