@@ -20,11 +20,15 @@ PORT = re.compile(r"^\s*(input|output)\s*(?:\[(\d+):(\d+)\])?\s*(\S+)\s*;")
 
 def ports_of(netlist, module):
     ports = []
-    inside = False
+    header = None
     with open(netlist) as handle:
         for line in handle:
-            if not inside:
-                inside = re.match(rf"^module\s+{re.escape(module)}\s*\(", line) is not None
+            if header is None:
+                if re.match(rf"^module\s+{re.escape(module)}\s*\(", line):
+                    header = line
+                continue
+            if not header.rstrip().endswith(");"):
+                header += line
                 continue
             if line.startswith("endmodule"):
                 break
@@ -33,6 +37,15 @@ def ports_of(netlist, module):
                 direction, high, low, name = match.groups()
                 width = abs(int(high) - int(low)) + 1 if high is not None else 1
                 ports.append((direction, width, name))
+
+    # A port whose declaration is not parsed would be left open and unchecked.
+    if header is None:
+        sys.exit(f"unit_tb: no module {module} in {netlist}")
+    listed = re.sub(r"\s+", "", header.split("(", 1)[1].rsplit(")", 1)[0]).split(",")
+    parsed = [name for _, _, name in ports]
+    if sorted(listed) != sorted(parsed):
+        missing = sorted(set(listed) ^ set(parsed))
+        sys.exit(f"unit_tb: ports of {module} not parsed as declared: {' '.join(missing)}")
     return ports
 
 

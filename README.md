@@ -295,8 +295,7 @@ checks gave the results below.
 | `hwd_axi_port` | 23 | 19 | passes |
 | `hwd_data_array` | 8 | 8 | passes |
 
-The data array has one more control output than before, the fill hold
-(`fill_hold_o`).
+The data array's eight include the fill hold output (`fill_hold_o`).
 
 The top-level testbench is then built at the small size in Verilator with
 the snoop engine and the victim buffer replaced by their netlists. The same
