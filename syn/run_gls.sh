@@ -157,8 +157,11 @@ done
 # hwd_chan_ctrl is left out of the default list because the H2D credit
 # assertions of hwd_dcoh and the cover module of the testbench read signals
 # inside it by hierarchical name, and a flat netlist has none of them.
+#
+# coh_random prints no count of evictions, so three directed tests that
+# evict lines and snoop them in the victim buffer are run as well.
 swap=${HWD_GLS_SWAP:-"hwd_snoop_eng hwd_victim_buf"}
-top_tests=${HWD_GLS_TESTS:-"read_miss_hit coh_random"}
+top_tests=${HWD_GLS_TESTS:-"read_miss_hit coh_random evict_dirty race_victim_snoop race_t2_victim"}
 top=$build/top/root
 rm -rf "$build/top"
 mkdir -p "$top/rtl"
