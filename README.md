@@ -298,17 +298,23 @@ checks gave the results below.
 The data array's eight include the fill hold output (`fill_hold_o`).
 
 The top-level testbench is then built at the small size in Verilator with
-the snoop engine and the victim buffer replaced by their netlists. The same
-run gave the test results below.
+the snoop engine and the victim buffer replaced by their netlists. Because
+`coh_random` does not count evictions, three directed tests that evict lines
+and snoop them in the victim buffer are run beside it. The same run gave the
+test results below.
 
 | Test | Seed | Cycles | Test figures | Result |
 |---|---|---|---|---|
 | `read_miss_hit` | 1 | 258 | read hit latency 7 cycles | passes |
 | `coh_random` | 1 | 12,283 | 163 snoops, worst response 17 cycles | passes |
 | `coh_random` | 2 | 12,114 | 136 snoops, worst response 13 cycles | passes |
+| `evict_dirty` | 1 | 690 | | passes |
+| `race_victim_snoop` | 1 | 2,251 | 9 snoops, worst response 9 cycles | passes |
+| `race_t2_victim` | 1 | 4,016 | snooped line was the victim in 5 of 8 cases, worst response 10 cycles | passes |
 
 From an empty build folder the run took 15 minutes, of which the seven unit
-syntheses took 10 and the Verilator build 3.
+syntheses took 10 and the Verilator build 3. With every netlist reused it
+takes about 4 minutes.
 
 The Verilator build takes flops and latches from
 `dv/gls/hwd_gls_seq_cells.v`, because the library's flop models, compiled by
