@@ -135,6 +135,9 @@ RTL. Targets are those of the requirements.
 | 32 snoop results in one bank answered back to back, response after the budget start | 40 cycles | 35 cycles | `make test` (`wait_results_burst`) |
 | Snoops accepted on trackers whose data is in, among budgets starting three per cycle with four fill stall pairs, response after acceptance | 40 cycles | 39 cycles (seed 1), 41 cycles (seed 2), missed (known issue) | `make test` (`wait_late_park`) |
 | Three budgets starting per cycle for 10 cycles with four fill stall pairs in the run, response after the last GO or half | 40 cycles | 41 cycles (seed 1), 42 cycles (seed 2), missed (known issue) | `make test` (`wait_three_budgets`) |
+| Snoop parked on an ownership read whose last half waits behind 8 (or 6) read halves of a macro that SnpCur to M lines keep busy behind a snoop backlog, response after the last half | 40 cycles | 62 cycles (51 behind 6), missed (known issue) | `make test` (`wait_snoop_macro`) |
+| Snoop parked on a tracker whose half waits in both H2D Data lanes behind a run of halves of another bank's busy macro (36 to 37 halves ahead), response after the last half | 40 cycles | 39 cycles | `make test` (`wait_lane_run`) |
+| Port access to a bank that the host snoops once per cycle for 3,000 cycles, response after the stream's last snoop response; snoop response; read of another bank | none stated (strict snoop priority); 40 cycles; 8 cycles | read 1 cycle, write B 2 cycles, flush by range 1,024 cycles (as on an idle bank); 9 cycles; 7 cycles | `make test` (`stream_snoop_read`, `stream_snoop_write`, `stream_snoop_fwd`, `stream_snoop_flush`, known issues against the limits of a grant share that was not taken) |
 | Flush by range under traffic: lines lost, left owned, written twice | 0 | 0, 0, 0 (15 owned lines written back or forwarded) | `make test` (`uc5_flush_traffic`) |
 | An H2D message in the cycle of its credit's return, on each H2D channel | logged as a credit error | logged, and credited traffic after it completes | `make test` (`credit_early_req`, `credit_early_rsp`, `credit_early_data`) |
 | Protocol models, states explored without error (model files unchanged since they were last run) | no error | 1,629,711, 866,677, 916,852 and 385,566 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
@@ -239,18 +242,18 @@ its small size configuration still to 1,380,283 cells (synthesis by
 `make gls`), both far past what routes on one machine in hours. `make pnr`
 therefore lays out one copy of each unit at the small size, alone, with the
 stock OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraints.sdc`:
-one 384 MHz clock, 30% core utilization, corners WC and BC, and on every
-data port a maximum delay of 30% of the clock and a minimum delay of 10% on
-inputs and 0 on outputs. The minimum input delay stands for the clock
+one 384 MHz clock with 50 ps of setup and 10 ps of hold uncertainty, 30%
+core utilization, corners WC and BC, and on every data port a maximum delay
+of 30% of the clock and a minimum delay of 10% on inputs and 0 on outputs. The minimum input delay stands for the clock
 insertion delay of the neighbouring unit that launches the input, which a
 unit laid out alone does not see. `syn/pnr_report.py` reads the flow's
 reports and prints the figures below, failing on a missing report or section.
 
 Only the tracker slice has been laid out to the end. The table below gives
 its two runs (`make pnr`, small size), both on the RTL before the fill hold,
-which does not change the slice. The first run missed fast-corner hold by
-1.7 ps, so the flow now repairs hold with a margin of 20 ps, and the second
-run passes.
+which does not change the slice, and both with 50 ps of hold uncertainty.
+The first run missed fast-corner hold by 1.7 ps, so the flow now repairs
+hold with a margin of 20 ps, and the second run passes.
 
 | Unit | Run | Cells | Core (um2) | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|---|
@@ -269,8 +272,22 @@ memory and processors to the test runs. In the second:
 | `hwd_data_array` | synthesis | stopped to free memory |
 | `hwd_victim_buf`, `hwd_chan_ctrl` | not started | no time left |
 
-A unit's detailed routing needs 6 to 8 GB and about an hour, so on this
-24 GB machine one unit at a time can be routed beside other work.
+On this revision three units were run again, one at a time, each through
+`syn/run_pnr.sh` with the unit list cut to it. Until then the hold checks
+carried the 50 ps uncertainty of the setup checks, and the hold repair put a
+buffer on nearly every short path. The hold uncertainty is now 10 ps,
+because hold compares one clock edge with itself.
+
+| Unit | Hold uncertainty | Furthest step | Reason it ended |
+|---|---|---|---|
+| `hwd_chan_ctrl` | 50 ps | clock tree synthesis | the hold repair reached its buffer limit (8,105 buffers, 7,067 endpoints, worst -118 ps) |
+| `hwd_chan_ctrl` | 10 ps | detailed routing, started | clock tree synthesis passed (6,173 hold buffers, worst hold +20 ps), and routing was stopped to leave memory to the whole-design timing |
+| `hwd_victim_buf` | 50 ps | detailed routing, first pass 60% done with 3,943 violations | ran out of memory (10.3 GB) |
+| `hwd_snoop_eng` | 10 ps | detailed routing, second pass, 14,211 violations after the first | clock tree synthesis passed (49 hold buffers, 78 endpoints), and routing ran out of memory (10.8 GB) beside the whole-design timing |
+
+A unit's detailed routing needs 8 to 11 GB and about an hour, so on this
+24 GB machine one unit at a time can be routed, and only while no
+whole-design timing or top-level build runs beside it.
 
 `make gls` checks the small size netlists, which it takes from
 `syn/synth_unit.sh` and reuses only while their sources are unchanged. Each
@@ -337,10 +354,10 @@ reported without failing CI.
 |---|---|
 | Budgets starting three or four per cycle miss the snoop bound | when three budgets start in every cycle for 10 cycles and the run holds four pairs of fill stalls, `wait_three_budgets` measures 41 and 42 cycles against 40 (the plan's own budget gives 41); with a snoop accepted on a tracker whose data is in as a fourth budget per cycle the plan's figure is 44 (review rows N22, P3, P7, Q11). The bank grants one op per cycle, so no order of service recovers this; it needs fewer fill stalls in such runs or a second grant per cycle. Two attempts were made (paired fill stalls, and an order by budget start that was not taken) |
 | A snoop parked after its tracker's data lags its budget | its tracker's age starts at the park, about 6 cycles after the budget, so among budgets starting three per cycle `wait_late_park` answers it 39 (seed 1) and 41 (seed 2) cycles after acceptance (review row P1). An order by acceptance stamps was built and reviewed, but fired the scheduler's order assertions in `wait_three_budgets` and was not taken |
-| Read halves on a macro that snoops keep busy drain slowly | the fill hold frees a macro that port ops keep busy (`wait_read_drain` 21 cycles, `wait_lane_drain` 17), but not one that snoops forwarding M lines of one way keep busy in every cycle, where queued read halves drain at one or two per 12 cycles and a snoop parked on an ownership read behind 8 of them is answered about 55 cycles after its last half; a half behind a run of about 31 halves of one macro of another bank in both H2D Data lanes gives about 90 cycles (review rows Q1, Q6, found by reading, no test) |
+| Read halves on a macro that snoops keep busy drain slowly | the fill hold frees a macro that port ops keep busy (`wait_read_drain` 21 cycles, `wait_lane_drain` 17), but not one that snoops to M lines of one way keep busy in every cycle behind a snoop backlog, where queued read halves are written only in fill stall pairs, and `wait_snoop_macro` answers a snoop parked on an ownership read behind 8 of them 62 cycles after its last half (review row Q1). A half behind a long run of halves of one macro of another bank in both H2D Data lanes gives 39 cycles in `wait_lane_run`, which could set up no more than about 37 halves ahead, but port ops taking the macro at the fill hold's full limit would give about 60 by reading (review row Q6) |
 | A queue of 8 snoops behind parked completions | completions with a parked snoop rank above queued snoops, so by reading a queued snoop can be answered 42 cycles after acceptance against the plan's 27; `wait_queue_parked` measures 39 (review rows P9, Q16) |
 | A full snoop queue just after partial write misses | a partial port write that misses leaves two bubbles, a merge bubble and a tag write, so two such writes granted just before 32 snoops queue for one bank bring the plan's worst case to 41 cycles against 40 (review row Q15, found by reading) |
-| A stream of snoops holds back a bank's device requests | the requirements give snoops strict priority over device requests, so a host that keeps one bank's snoop queue from emptying holds back that bank's port requests, replays and flush ops for as long as it does so; the other banks go on (review row Q10). A share of grants for device requests while snoops wait was reviewed and not taken, because it breaks the strict priority and the 40-cycle bound of a full snoop queue (rows Q12 to Q18) |
+| A stream of snoops holds back a bank's device requests | the requirements give snoops strict priority over device requests, so a host that keeps one bank's snoop queue from emptying holds back that bank's port requests, replays and flush ops for as long as it does so; the other banks go on (review row Q10). Under a 3,000-cycle stream, `stream_snoop_read` measures a read hit of the streamed bank at 3,012 cycles, 1 cycle after the stream ends, and the four stream tests are listed in `dv/tests/known_issues.txt`. A share of grants for device requests while snoops wait was reviewed and not taken, because it breaks the strict priority and the 40-cycle bound of a full snoop queue (rows Q12 to Q18) |
 | 32 snoops answered at once | the snoop engine sends one response per cycle, so the proof's argument gives up to 33 cycles from a snoop's result to its response at the product size, and with the slice's path to the result about 8 cycles the 40-cycle bound of a waiting snoop may be missed when all 32 results come together (found by reasoning); `wait_results_burst` measures 35 |
 | The port's per-ID order is checked to depth 12 only | abc pdr ran 20 minutes without closing it, and the check narrows its inputs to two IDs, bursts of one or two beats and lines of bank 0 |
 | The bank queue's retry room is checked to depth 12 only | neither k-induction nor abc pdr closes the proof, so `make formal` runs it as a bounded check |
@@ -348,5 +365,5 @@ reported without failing CI.
 | The H2D credit counter is proved at depth 16, not 32 | the proof at the product's depth of 32 passes but takes 64 s to over 240 s on a loaded machine |
 | Synthesis is one revision old, and its worst path keeps only +125.6 ps before placement | the last `make synth` ran on the RTL before the fill hold (see above); its worst register path, from the snoop engine's presented op through the slice's address compare and the bank grant into the port, keeps +125.6 ps before placement with an ideal clock, which placement and clock skew are likely to use up, and it has not been laid out |
 | Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; their recovery checks fail by up to 287.9 ns on 48,096 pins (`make synth`) |
-| `make pnr` has not passed | only the tracker slice was laid out to the end, and passes on its second run; the other six units ended before the end of their second attempts, in routing for the snoop engine and the bank pipeline for want of memory, and earlier for the rest (see above) |
+| `make pnr` has not passed | only the tracker slice was laid out to the end, and passes on its second run. The snoop engine (three runs), the bank pipeline and the victim buffer ran out of memory in detailed routing, the channel controller passed clock tree synthesis on its second run and its routing was stopped, and the port and the data array did not get past placement in their two runs (see above). The snoop engine's first routing pass left 14,211 violations, so its routing may not converge at 30% utilization either |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
