@@ -329,9 +329,9 @@ test results below.
 | `race_victim_snoop` | 1 | 2,251 | 9 snoops, worst response 9 cycles | passes |
 | `race_t2_victim` | 1 | 4,016 | snooped line was the victim in 5 of 8 cases, worst response 10 cycles | passes |
 
-From an empty build folder the run took 15 minutes, of which the seven unit
-syntheses took 10 and the Verilator build 3. With every netlist reused it
-takes about 4 minutes.
+With every unit synthesized again the run took 13 minutes, of which the
+seven unit syntheses took 9 and the Verilator build 3. With every netlist
+reused it takes about 4 minutes.
 
 The Verilator build takes flops and latches from
 `dv/gls/hwd_gls_seq_cells.v`, because the library's flop models, compiled by
