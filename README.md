@@ -6,6 +6,15 @@ keeps a 1 MiB, 16-way, four-bank MESI cache of host memory, serves four
 six CXL.cache channels. The RTL is SystemVerilog, written for one 384 MHz
 clock on ASAP7.
 
+This revision is release 1.0. Every feature of the requirements is built and
+tested at the top level, and no data corruption is known. It is released
+short of two of its own criteria, as the known issues below give in full:
+only the tracker slice has passed `make pnr`, and the 40-cycle snoop bound
+is missed in a few corner cases (41 to 62 cycles). Because snoops take
+strict priority over device requests, a host that keeps one bank's snoop
+queue from emptying holds back that bank's device requests for as long as
+it does so.
+
 ## Block diagram
 
 ```
