@@ -291,7 +291,7 @@ because hold compares one clock edge with itself.
 | Unit | Hold uncertainty | Furthest step | Reason it ended |
 |---|---|---|---|
 | `hwd_chan_ctrl` | 50 ps | clock tree synthesis | the hold repair reached its buffer limit (8,105 buffers, 7,067 endpoints, worst -118 ps) |
-| `hwd_chan_ctrl` | 10 ps | detailed routing, started | clock tree synthesis passed (6,173 hold buffers, worst hold +20 ps), and routing was stopped to leave memory to the whole-design timing |
+| `hwd_chan_ctrl` | 10 ps | detailed routing, first pass 10% done with no violations at 8.8 GB | clock tree synthesis passed (6,173 hold buffers, worst hold +20 ps), and routing was stopped twice to leave memory to the whole-design timing and the final checks |
 | `hwd_victim_buf` | 50 ps | detailed routing, first pass 60% done with 3,943 violations | ran out of memory (10.3 GB) |
 | `hwd_snoop_eng` | 10 ps | detailed routing, second pass, 14,211 violations after the first | clock tree synthesis passed (49 hold buffers, 78 endpoints), and routing ran out of memory (10.8 GB) beside the whole-design timing |
 
