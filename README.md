@@ -206,22 +206,20 @@ issues `wait_late_park` and `wait_three_budgets` wrote no data), it counted
 before placement, ideal clock). Each of the 19 unit copies is synthesized
 once, the top with the units as black boxes, and OpenSTA times the linked
 netlist with input and output delays on every port. A unit netlist is reused
-while the sources it elaborates are unchanged. Its last full run was on the
-RTL before the fill hold, which changes the data arrays, the bank pipelines
-and the top, so their figures below are one revision old. It took 5,467 s of
-synthesis with three unit runs at a time and 5,724 s of timing, on a machine
-also running layouts and tests. The totals are 2,516,428 cells,
-734,101 um2 and 300 macros (140 fakeram7_256x256, 24 fakeregfile_128x64, 136
-fakeregfile_64x64).
+while the sources it elaborates are unchanged. Its last full run was on this
+revision's RTL, from an empty build folder, and took about 74 minutes of
+synthesis with two unit runs at a time on a machine also running layouts and
+tests. The totals are 2,515,508 cells, 734,052 um2 and 300 macros (140
+fakeram7_256x256, 24 fakeregfile_128x64, 136 fakeregfile_64x64).
 
 The table below gives the units, one row for each set of identical copies.
 
 | Unit | Copies | Cells each | Area each (um2) | Macros each |
 |---|---|---|---|---|
-| `hwd_data_array` | 4 | 150,393 | 109,173 | 32 fakeram7_256x256, 16 fakeregfile_64x64 |
+| `hwd_data_array` | 4 | 149,157 | 109,092 | 32 fakeram7_256x256, 16 fakeregfile_64x64 |
 | `hwd_axi_port` | 4 | 240,171 to 242,457 | 34,802 to 34,919 | 16 fakeregfile_64x64 |
 | `hwd_trk_slice` | 4 | 105,811 to 107,789 | 13,263 to 13,435 | none |
-| `hwd_bank_pipe` | 4 | 28,494 to 30,596 | 13,492 to 13,644 | 3 fakeram7_256x256, 6 fakeregfile_128x64 |
+| `hwd_bank_pipe` | 4 | 29,996 to 31,571 | 13,600 to 13,711 | 3 fakeram7_256x256, 6 fakeregfile_128x64 |
 | `hwd_snoop_eng` | 1 | 247,962 | 29,399 | none |
 | `hwd_victim_buf` | 1 | 120,462 | 14,138 | none |
 | `hwd_chan_ctrl` | 1 | 36,664 | 6,888 | 8 fakeregfile_64x64 |
@@ -230,15 +228,16 @@ The worst slack of each path group is listed below.
 
 | Group | Violating endpoints | Worst slack |
 |---|---|---|
-| register to register | 0 | +125.6 ps |
+| register to register | 0 | +177.4 ps |
 | input to register | 0 | +624.7 ps |
 | register to output | 0 | +1,455.4 ps |
-| recovery of asynchronous resets | 48,096 | -287.9 ns (see known issues) |
+| recovery of asynchronous resets | 48,124 | -288.1 ns (see known issues) |
 
 The worst register path starts at the snoop engine's presented op and runs
 through the bank pipeline, the tracker slice's address compare and the bank
 arbiter's grant into the port's bank queue and on to the byte enable
-register of the port's write buffer read. The grant no longer reaches a load
+register of the port's write buffer read. On the revision before the fill
+hold the same path kept +125.6 ps. The grant no longer reaches a load
 enable of the tracker op stage, which is two always-loading registers
 selected by a registered copy of the grant; on the revision before that the
 worst path ended there with +82 ps. The commit line input of the tracker
@@ -373,7 +372,7 @@ reported without failing CI.
 | The bank queue's retry room is checked to depth 12 only | neither k-induction nor abc pdr closes the proof, so `make formal` runs it as a bounded check |
 | The snoop response and tracker proofs cover part of their property | the response time proof covers the engine's part of a snoop's wait (result to response) with D2H Response always ready; the tracker proof shows a completion at most once, not that every allocated tracker is completed |
 | The H2D credit counter is proved at depth 16, not 32 | the proof at the product's depth of 32 passes but takes 64 s to over 240 s on a loaded machine |
-| Synthesis is one revision old, and its worst path keeps only +125.6 ps before placement | the last `make synth` ran on the RTL before the fill hold (see above); its worst register path, from the snoop engine's presented op through the slice's address compare and the bank grant into the port, keeps +125.6 ps before placement with an ideal clock, which placement and clock skew are likely to use up, and it has not been laid out |
-| Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; their recovery checks fail by up to 287.9 ns on 48,096 pins (`make synth`) |
+| The worst register path keeps only +177.4 ps before placement | the worst register path of `make synth`, from the snoop engine's presented op through the slice's address compare and the bank grant into the port's write buffer, keeps +177.4 ps before placement with an ideal clock, which placement and clock skew across four units may use up, and it has not been laid out |
+| Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; their recovery checks fail by up to 288.1 ns on 48,124 pins (`make synth`) |
 | `make pnr` has not passed | only the tracker slice was laid out to the end, and passes on its second run. The snoop engine (three runs), the bank pipeline and the victim buffer ran out of memory in detailed routing, the channel controller passed clock tree synthesis on its second run and its routing was stopped, and the port and the data array did not get past placement in their two runs (see above). The snoop engine's first routing pass left 14,211 violations, so its routing may not converge at 30% utilization either |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
