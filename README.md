@@ -152,7 +152,7 @@ RTL. Targets are those of the requirements.
 | An H2D message in the cycle of its credit's return, on each H2D channel | logged as a credit error | logged, and credited traffic after it completes | `make test` (`credit_early_req`, `credit_early_rsp`, `credit_early_data`) |
 | Protocol models, states explored without error (model files unchanged since they were last run) | no error | 1,629,711, 866,677, 916,852 and 385,566 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
 | Tests of the small size list at `HWD_SMALL` | pass | 74 of 74 | `HWD_TEST_LIST=dv/tests/small_tests.txt HWD_TEST_DEFINES=+define+HWD_SMALL bash dv/run_tests.sh build/small` |
-| `make test` wall time, 8 cores | 10 minutes | 780 s (top-level and unit suites in parallel, 167 tests, with the line and cover point instrumentation, on a machine also running whole-design timing) | `make test` through `.ci/run` |
+| `make test` wall time, 8 cores | 10 minutes | 539 s (top-level and unit suites in parallel, 179 test runs, with the line and cover point instrumentation, on a machine also running whole-design timing) | `make test` through `.ci/run` |
 
 `make formal` runs sixteen checks. It proves, in prove mode with abc pdr, that
 the FIFO matches a reference queue (depths 3 and 4), that the round-robin
@@ -184,7 +184,7 @@ whose lines moved keep their text and are found by it. On this revision 28
 were killed, m015 was proved equivalent with eqy (it feeds only an
 assertion), m010 survived under its written waiver (the victim buffer's pull
 order, which the specification leaves free) and none survived otherwise, in
-783 s at eight jobs. Since the fill hold, m039 (the fill queue's age count)
+510 s at eight jobs. Since the fill hold, m039 (the fill queue's age count)
 survives `fill_stall_hits`, whose read halves now drain without the age
 count, so it is run by the fill queue unit test `storm`, where it hangs the
 queue and the testbench's cycle watchdog ends the run.
@@ -196,10 +196,10 @@ branch points (both arms of every `if` and of every `?:`) of the RTL, and
 every cover property of the RTL and of the testbench's bind modules
 (`dv/tb/hwd_tb_cover.sv`); the test plan lists which test reaches each.
 It runs in CI after `make test`. On this revision, from the data of
-`make test` in `.ci/run` (118 test runs; the three failing runs of the known
-issues `wait_late_park` and `wait_three_budgets` wrote no data), it counted
-604 of 604 line points (100%), 998 of 1,004 branch points (99.4%) and 134 of
-134 cover points, in 7 s. The two commit line points are hit only by
+`make test` in `.ci/run` (120 passing top-level test runs; the 13 failing
+runs of the known issues wrote no data), it counted 604 of 604 line points
+(100%), 998 of 1,004 branch points (99.4%) and 134 of 134 cover points, in
+3 s. The two commit line points are hit only by
 `cover_commit_reads`. No exclusion is taken.
 
 `make synth` synthesizes the whole design (ASAP7, slow corner, 2,604 ps,
@@ -207,9 +207,9 @@ before placement, ideal clock). Each of the 19 unit copies is synthesized
 once, the top with the units as black boxes, and OpenSTA times the linked
 netlist with input and output delays on every port. A unit netlist is reused
 while the sources it elaborates are unchanged. Its last full run was on this
-revision's RTL, from an empty build folder, and took about 74 minutes of
-synthesis with two unit runs at a time on a machine also running layouts and
-tests. The totals are 2,515,508 cells, 734,052 um2 and 300 macros (140
+revision's RTL, from an empty build folder, and took 4,474 s of synthesis
+with two unit runs at a time and 2,171 s of timing, on a machine also running
+layouts and tests. The totals are 2,515,508 cells, 734,052 um2 and 300 macros (140
 fakeram7_256x256, 24 fakeregfile_128x64, 136 fakeregfile_64x64).
 
 The table below gives the units, one row for each set of identical copies.
