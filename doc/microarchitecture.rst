@@ -1003,9 +1003,9 @@ rare snoop that parks at T2 because its tracker's op was in flight adds one
 grant.
 
 A partial port write that misses leaves two bubbles, its merge bubble in the
-cycle after A and its tag write at T2, and two such writes granted just
-before the queue formed leave both their bubbles inside the wait. The worst
-case of the full queue is therefore 41 cycles, one over the bound.
+cycle after A and its tag write at T2. One such write granted just before
+the queue formed leaves both inside the wait, so the full queue misses the
+bound by one to two cycles.
 
 A parked snoop's budget starts at the last GO or half its tracker waits on,
 or at the snoop's acceptance if that is later. The path of a write tracker
