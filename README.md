@@ -9,7 +9,7 @@ clock on ASAP7.
 This revision is release 1.0. Every feature of the requirements is built and
 tested at the top level, and no data corruption is known. It is released
 short of two of its own criteria, as the known issues below give in full:
-only the tracker slice has passed `make pnr`, and the 40-cycle snoop bound
+only the tracker slice and the channel controller have passed `make pnr`, and the 40-cycle snoop bound
 is missed in a few corner cases (41 to 62 cycles). Because snoops take
 strict priority over device requests, a host that keeps one bank's snoop
 queue from emptying holds back that bank's device requests for as long as
@@ -258,16 +258,20 @@ insertion delay of the neighbouring unit that launches the input, which a
 unit laid out alone does not see. `syn/pnr_report.py` reads the flow's
 reports and prints the figures below, failing on a missing report or section.
 
-Only the tracker slice has been laid out to the end. The table below gives
-its two runs (`make pnr`, small size), both on the RTL before the fill hold,
-which does not change the slice, and both with 50 ps of hold uncertainty.
-The first run missed fast-corner hold by 1.7 ps, so the flow now repairs
-hold with a margin of 20 ps, and the second run passes.
+The tracker slice and the channel controller have been laid out to the end,
+and both pass. The table below gives their runs (`make pnr`, small size).
+The slice's two runs were on the RTL before the fill hold, which does not
+change the slice, with 50 ps of hold uncertainty. Its first run missed
+fast-corner hold by 1.7 ps, so the flow now repairs hold with a margin of
+20 ps. The channel controller's run is on this revision, with 10 ps of hold
+uncertainty, and took 2,372 s with its routing resumed after clock tree
+synthesis (see below).
 
 | Unit | Run | Cells | Core (um2) | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|---|
 | `hwd_trk_slice` | first, no hold margin | 9,242 | 3,538 | 0 of 10,474 | 0 | +520.8 ps | +44.0 ps | +778.3 ps | -1.7 ps (total -39.6 ps), fails |
 | `hwd_trk_slice` | second, hold margin 20 ps | 10,745 | 3,516 | 0 of 11,979 | 0 | +502.6 ps | +43.8 ps | +774.8 ps | +15.1 ps, passes |
+| `hwd_chan_ctrl` | second, hold uncertainty 10 ps | 44,010 | 16,894 | 0 of 46,741 | 0 | +506.3 ps | +73.8 ps | +762.6 ps | +24.4 ps, passes |
 
 The other six units have had two attempts each, on the RTL before the fill
 hold, and none reached the end. In the first, every run was stopped to leave
@@ -290,7 +294,7 @@ because hold compares one clock edge with itself.
 | Unit | Hold uncertainty | Furthest step | Reason it ended |
 |---|---|---|---|
 | `hwd_chan_ctrl` | 50 ps | clock tree synthesis | the hold repair reached its buffer limit (8,105 buffers, 7,067 endpoints, worst -118 ps) |
-| `hwd_chan_ctrl` | 10 ps | detailed routing, first pass 10% done with no violations at 8.8 GB | clock tree synthesis passed (6,173 hold buffers, worst hold +20 ps), and routing was stopped twice to leave memory to the whole-design timing and the final checks |
+| `hwd_chan_ctrl` | 10 ps | the end, passes (table above) | clock tree synthesis passed (6,173 hold buffers, worst hold +20 ps); routing was stopped twice to leave memory to other work and then run alone, at up to 14.5 GB with four threads, from 8,682 violations after its first pass to none after its eighth |
 | `hwd_victim_buf` | 50 ps | detailed routing, first pass 60% done with 3,943 violations | ran out of memory (10.3 GB) |
 | `hwd_snoop_eng` | 10 ps | detailed routing, second pass, 14,211 violations after the first | clock tree synthesis passed (49 hold buffers, 78 endpoints), and routing ran out of memory (10.8 GB) beside the whole-design timing |
 
@@ -374,5 +378,5 @@ reported without failing CI.
 | The H2D credit counter is proved at depth 16, not 32 | the proof at the product's depth of 32 passes but takes 64 s to over 240 s on a loaded machine |
 | The worst register path keeps only +177.4 ps before placement | the worst register path of `make synth`, from the snoop engine's presented op through the slice's address compare and the bank grant into the port's write buffer, keeps +177.4 ps before placement with an ideal clock, which placement and clock skew across four units may use up, and it has not been laid out |
 | Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; their recovery checks fail by up to 288.1 ns on 48,124 pins (`make synth`) |
-| `make pnr` has not passed | only the tracker slice was laid out to the end, and passes on its second run. The snoop engine (three runs), the bank pipeline and the victim buffer ran out of memory in detailed routing, the channel controller passed clock tree synthesis on its second run and its routing was stopped, and the port and the data array did not get past placement in their two runs (see above). The snoop engine's first routing pass left 14,211 violations, so its routing may not converge at 30% utilization either |
+| `make pnr` has not passed for five units | the tracker slice and the channel controller pass on their second runs. The snoop engine (three runs), the bank pipeline and the victim buffer ran out of memory in detailed routing, and the port and the data array did not get past placement in their two runs (see above). The snoop engine's first routing pass left 14,211 violations, so its routing may not converge at 30% utilization either |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
