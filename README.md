@@ -298,7 +298,7 @@ because hold compares one clock edge with itself.
 | `hwd_victim_buf` | 50 ps | detailed routing, first pass 60% done with 3,943 violations | ran out of memory (10.3 GB) |
 | `hwd_snoop_eng` | 10 ps | detailed routing, second pass, 14,211 violations after the first | clock tree synthesis passed (49 hold buffers, 78 endpoints), and routing ran out of memory (10.8 GB) beside the whole-design timing |
 
-A unit's detailed routing needs 8 to 11 GB and about an hour, so on this
+A unit's detailed routing needs 8 to 15 GB and about an hour, so on this
 24 GB machine one unit at a time can be routed, and only while no
 whole-design timing or top-level build runs beside it.
 
