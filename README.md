@@ -285,7 +285,7 @@ memory and processors to the test runs. In the second:
 | `hwd_data_array` | synthesis | stopped to free memory |
 | `hwd_victim_buf`, `hwd_chan_ctrl` | not started | no time left |
 
-On this revision three units were run again, one at a time, each through
+On this revision three units were run again, each through
 `syn/run_pnr.sh` with the unit list cut to it. Until then the hold checks
 carried the 50 ps uncertainty of the setup checks, and the hold repair put a
 buffer on nearly every short path. The hold uncertainty is now 10 ps,
@@ -296,6 +296,7 @@ because hold compares one clock edge with itself.
 | `hwd_chan_ctrl` | 50 ps | clock tree synthesis | the hold repair reached its buffer limit (8,105 buffers, 7,067 endpoints, worst -118 ps) |
 | `hwd_chan_ctrl` | 10 ps | the end, passes (table above) | clock tree synthesis passed (6,173 hold buffers, worst hold +20 ps); routing was stopped twice to leave memory to other work and then run alone, at up to 14.5 GB with four threads, from 8,682 violations after its first pass to none after its eighth |
 | `hwd_victim_buf` | 50 ps | detailed routing, first pass 60% done with 3,943 violations | ran out of memory (10.3 GB) |
+| `hwd_victim_buf` | 10 ps | detailed routing, second pass 90% done with 3,159 violations, 9,130 after the first | clock tree synthesis passed (560 hold buffers), and routing, alone at 12 GB with four threads, was stopped unfinished after 38 minutes |
 | `hwd_snoop_eng` | 10 ps | detailed routing, second pass, 14,211 violations after the first | clock tree synthesis passed (49 hold buffers, 78 endpoints), and routing ran out of memory (10.8 GB) beside the whole-design timing |
 
 A unit's detailed routing needs 8 to 15 GB and about an hour, so on this
@@ -378,5 +379,5 @@ reported without failing CI.
 | The H2D credit counter is proved at depth 16, not 32 | the proof at the product's depth of 32 passes but takes 64 s to over 240 s on a loaded machine |
 | The worst register path keeps only +177.4 ps before placement | the worst register path of `make synth`, from the snoop engine's presented op through the slice's address compare and the bank grant into the port's write buffer, keeps +177.4 ps before placement with an ideal clock, which placement and clock skew across four units may use up, and it has not been laid out |
 | Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; their recovery checks fail by up to 288.1 ns on 48,124 pins (`make synth`) |
-| `make pnr` has not passed for five units | the tracker slice and the channel controller pass on their second runs. The snoop engine (three runs), the bank pipeline and the victim buffer ran out of memory in detailed routing, and the port and the data array did not get past placement in their two runs (see above). The snoop engine's first routing pass left 14,211 violations, so its routing may not converge at 30% utilization either |
+| `make pnr` has not passed for five units | the tracker slice and the channel controller pass on their second runs. The snoop engine (three runs) and the bank pipeline ran out of memory in detailed routing, the victim buffer did too in its first run and was stopped unfinished in routing in its second, and the port and the data array did not get past placement in their two runs (see above). The snoop engine's first routing pass left 14,211 violations, so its routing may not converge at 30% utilization either |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
