@@ -32,7 +32,7 @@ layout() {
   local flow=(make -C "$FLOW_HOME" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
               DESIGN_NAME="$unit" WORK_HOME="$work" SYNTH_HIERARCHICAL=0)
   mkdir -p "$work"
-  if ! VERILOG_TOP_PARAMS="${params/=/ }" "${flow[@]}" NUM_CORES="${HWD_PNR_CORES:-3}" \
+  if ! VERILOG_TOP_PARAMS="$params" "${flow[@]}" NUM_CORES="${HWD_PNR_CORES:-3}" \
          > "$work/flow.log" 2>&1; then
     echo "run_pnr: $unit flow failed after $(( $(date +%s) - start )) s, see $work/flow.log"
     return 1
