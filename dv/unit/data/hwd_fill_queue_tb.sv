@@ -137,6 +137,15 @@ module hwd_fill_queue_tb;
   logic       port_want;
   int         load_gap;
 
+  // scripted grants at A, taken ahead of the random ones
+  typedef struct {
+    bit   want;
+    way_t way;
+    bit   merge;
+  } grant_plan_t;
+
+  grant_plan_t plan[$];
+
   always_comb begin
     port_busy = '0;
     busy      = '0;
@@ -160,6 +169,12 @@ module hwd_fill_queue_tb;
       port_want   = ($urandom_range(99) < port_pct);
       grant_merge = ($urandom_range(99) < merge_pct);
       grant_way   = ($urandom_range(99) < port_way_pct) ? BusyWay : way_t'($urandom_range(NumWays - 1));
+      if (plan.size() != 0) begin
+        port_want   = plan[0].want;
+        grant_merge = plan[0].merge;
+        grant_way   = plan[0].way;
+        void'(plan.pop_front());
+      end
       grant       = port_want && !hold && !stall && !merge_bubble_q && !storm;
       if (port_want && hold && !stall && !merge_bubble_q && !storm) held_grants++;
       if (grant) port_grants++;
@@ -334,6 +349,55 @@ module hwd_fill_queue_tb;
     for (int r = 0; r < 40; r++) drain_round(2, 1 + r % Depth);
   endtask
 
+  // The head meets a port op in its first cycle and is written in the next,
+  // so a hold that acts only on that head lasts one cycle. The next read half
+  // of the macro becomes a head while port ops on the macro go on, one cycle
+  // later or in the same cycle as the first on the other lane. It must still
+  // be written within 5 + 1 cycles of the first head and within 5 (6 on a
+  // tie) of its own.
+  task automatic next_round(int lane, bit merge, bit tie);
+    int first;
+    int second;
+    int took;
+
+    port_pct = 0;
+    tick(20);
+
+    // A in cycles c to c+2: the op that blocks the first head, a free slot
+    // for its write, then an op that blocks the second
+    plan.push_back('{want: 1'b1, way: BusyWay, merge: 1'b0});
+    plan.push_back('{want: 1'b0, way: BusyWay, merge: 1'b0});
+    plan.push_back('{want: 1'b1, way: BusyWay, merge: merge});
+    tick();
+    first = send(0, 1'b0, BusyWay, 1'b1);
+    if (tie) second = send(1, 1'b0, BusyWay, 1'b1);
+    port_pct     = 100;
+    port_way_pct = 100;
+    merge_pct    = 0;
+    tick(2);
+    if (!tie) second = send(lane, 1'b0, BusyWay, 1'b1);
+    wait_drained();
+
+    if (sent[first].written_at != sent[first].head_at + 1)
+      fail($sformatf("first head written %0d cycles after it became the head, setup wants 1",
+                     sent[first].written_at - sent[first].head_at));
+    if (!tie && sent[second].head_at != sent[first].written_at + 1)
+      fail("second half did not become the head right after the first was written");
+
+    took = int'(sent[second].written_at - sent[first].head_at);
+    if (took > DrainHeadLimit + 1)
+      fail($sformatf("second half written %0d cycles after the first head, limit %0d", took,
+                     DrainHeadLimit + 1));
+    took = int'(sent[second].written_at - sent[second].head_at);
+    if (took > (tie ? DrainLoseLimit : DrainHeadLimit))
+      fail($sformatf("second half written %0d cycles after its own head, limit %0d", took,
+                     tie ? DrainLoseLimit : DrainHeadLimit));
+  endtask
+
+  task automatic test_drain_next();
+    for (int r = 0; r < 12; r++) next_round(r % 2, r / 2 % 2, r / 4 == 2);
+  endtask
+
   // Host halves wait only for a load and never hold the ports.
   task automatic test_host_only();
     port_pct     = 100;
@@ -462,12 +526,13 @@ module hwd_fill_queue_tb;
     tick(2);
 
     case (test_name)
-      "drain_one": test_drain_one();
-      "drain_two": test_drain_two();
-      "host_only": test_host_only();
-      "storm":     test_storm();
-      "random":    test_random();
-      default:     fail({"unknown test ", test_name});
+      "drain_one":  test_drain_one();
+      "drain_two":  test_drain_two();
+      "drain_next": test_drain_next();
+      "host_only":  test_host_only();
+      "storm":      test_storm();
+      "random":     test_random();
+      default:      fail({"unknown test ", test_name});
     endcase
 
     tick(10);
