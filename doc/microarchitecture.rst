@@ -414,12 +414,12 @@ The hold register of the fill queue (``fill_hold``) is set in the cycle after
 a read half at the head of either fill queue lane was not written because a
 port op took its macro. The data array marks those cycles from the op at T2.
 A port read hit, an eviction or flush read, a port write and the write-back
-of a merge count as port ops, and so does a read replay, which looks like a port read at
-T2. The register stays set while a read half at the head of either fill queue
-lane has another half behind it. While it is set, the bank arbiter grants no
-port request and no flush op. Snoops, completions and replays are granted as
-before, so the hold is not a fill stall and takes no grant that a snoop
-budget counts.
+of a merge count as port ops, and so does a read replay, which looks like a
+port read at T2. The register stays set for at least 2 cycles, and for as
+long as a read half at the head of either fill queue lane has another half
+behind it. While it is set, the bank arbiter grants no port request and no
+flush op. Snoops, completions and replays are granted as before, so the hold
+is not a fill stall and takes no grant that a snoop budget counts.
 
 A run of the hold lasts at most 12 cycles, and every run is followed by at
 least 4 cycles without the hold, so the hold is clear in at least 4 of any 16
@@ -435,17 +435,20 @@ granted at A in cycle t can still merge and write its way back in cycle t+3.
 Bound F3, the read half drain, holds while no snoop, completion or replay
 uses the half's macro at T2. A read half is then written at most 5 cycles
 after it becomes the head of its lane, and at most 6 if an older head of the
-other lane names the same macro. The worst case is a half that becomes the
-head in the first of the 4 clear cycles after a run. Port ops granted in the
-clear cycles take the macro for 4 cycles, and a merge granted in the last of
-them takes a fifth. While the hold stays set, the macro takes one half in
-every cycle, so a read half with k halves of its macro ahead of it in the two
-fill queue lanes is written at most 5 + k cycles after the first of them
-became a head. The lanes hold 8 halves, so a read half waits at most 12
-cycles from its entry into the fill queue. A half of another bank behind read
-halves of a busy macro in an H2D Data lane waits about one cycle for each of
-them, or two when both lanes carry halves of that macro. The hold costs the
-ports one grant in every cycle in which it is set.
+other lane names the same macro. Because a run lasts at least 2 cycles, the
+port ops granted before it reach T2 by its end, apart from the write-back of
+a merge, so a head that waits when a run ends is written within 2 cycles. The
+worst case is a half that becomes the head as the first port op granted in
+the 4 clear cycles after a run reaches T2. Those ops take the macro for 4
+cycles, and a merge granted in the last of them takes a fifth. While the hold
+stays set, the macro takes one half in every cycle, so a read half with k
+halves of its macro ahead of it in the two fill queue lanes is written at
+most 5 + k cycles after the first of them became a head. The lanes hold 8
+halves, so a read half waits at most 12 cycles from its entry into the fill
+queue. A half of another bank behind read halves of a busy macro in an H2D
+Data lane waits about one cycle for each of them, or two when both lanes
+carry halves of that macro. The hold costs the ports one grant in every cycle
+in which it is set.
 
 The bounds that apply to a read half depend on the ops that use its macro,
 as listed below.

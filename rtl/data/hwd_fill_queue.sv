@@ -198,6 +198,11 @@ module hwd_fill_queue
   // those find their macros already free of port ops. Every run is at most
   // HoldLimit cycles long and is followed by HoldRest clear cycles, which
   // keeps the ports going when snoops hold the macro instead.
+  //
+  // A run is kept for a second cycle even when its head is written in the
+  // first. After a one-cycle run the op granted just before it reaches T2 in
+  // the first clear cycle, and with the ops of the clear cycles it keeps the
+  // next read half of that macro waiting past its bound.
   always_comb begin
     port_wait   = 1'b0;
     lane_backed = 1'b0;
@@ -211,7 +216,7 @@ module hwd_fill_queue
     end
   end
 
-  assign hold_want = port_wait || (hold_q && lane_backed);
+  assign hold_want = port_wait || (hold_q && (lane_backed || hold_run_q == RunW'(1)));
   assign hold_d    = hold_want && (hold_rest_q == '0) && (hold_run_q != RunW'(HoldLimit));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -470,7 +470,8 @@ module hwd_fill_queue_tb;
   always @(negedge clk) begin
     if (rst_n && hold && !last_hold && !last_read_wait)
       fail("hold set with no read half waiting");
-    if (rst_n && hold && u_dut.head_valid == '0) fail("hold set with both lanes empty");
+    if (rst_n && hold && hold_run != 1 && u_dut.head_valid == '0)
+      fail("hold set with both lanes empty past the second cycle of its run");
     if (rst_n && hold) begin
       if (!last_hold && hold_was_cut && free_run < HoldRestMin)
         fail($sformatf("hold set again %0d cycles after a run, rest %0d", free_run, HoldRestMin));
