@@ -118,8 +118,9 @@ Data                       first cycle after the internal reset is released
 H2D credit outputs         low. The first credit pulses follow init done
 H2D message inputs         the host holds no credit, so any message is a
                            credit error (and is ignored while in reset)
-APB                        served from the first cycle after the internal
-                           reset is released, ``pready`` high
+APB                        ``pready`` low while in reset, so an access
+                           phase waits. Transfers complete from the first
+                           cycle after the internal reset is released
 ``irq_o``                  low
 =========================  ==================================================
 
@@ -231,11 +232,13 @@ Port                   Dir    Width  Description
 ``apb_paddr_i``        in     12     byte address
 ``apb_pwdata_i``       in     32     write data
 ``apb_prdata_o``       out    32     read data
-``apb_pready_o``       out    1      always high
+``apb_pready_o``       out    1      low while in reset, else high
 ``apb_pslverr_o``      out    1      unmapped address
 =====================  =====  =====  ======================================
 
-A transfer completes in its access phase. ``apb_paddr_i[1:0]`` is ignored.
+Out of reset a transfer completes in its access phase, with no wait state,
+and its read data and ``apb_pslverr_o`` are those of that cycle.
+``apb_paddr_i[1:0]`` is ignored.
 An access to an address that is not in the register map completes with
 ``apb_pslverr_o`` high, reads 0 and has no effect.
 

@@ -72,7 +72,7 @@ module hwd_regs
   // Access decode
   // ===========================================================================
 
-  logic                setup;
+  logic                access;
   logic                write;
   logic                mapped;
   logic [ApbAddrW-1:0] reg_addr;
@@ -89,8 +89,8 @@ module hwd_regs
     endcase
   end
 
-  assign setup = apb_psel_i && !apb_penable_i;
-  assign write = apb_psel_i && apb_penable_i && apb_pwrite_i && mapped;
+  assign access = apb_psel_i && apb_penable_i;
+  assign write  = access && apb_pwrite_i && mapped;
 
   logic write_base_lo;
   logic write_base_hi;
@@ -218,13 +218,22 @@ module hwd_regs
   assign own_read_o = own_read_q;
 
   // ===========================================================================
-  // Read data, sampled in the setup phase
+  // Read data and response
   // ===========================================================================
 
   logic [OccTrkW-1:0] occ_trk;
   logic [31:0]        rdata;
-  logic [31:0]        prdata_q;
-  logic               pslverr_q;
+  logic               init_done_q;
+
+  // Registered like the AXI ready and H2D credit gates, so STATUS.init_done
+  // reads 1 from the cycle in which they open.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= init_done_i;
+    end
+  end
 
   always_comb begin
     occ_trk = '0;
@@ -239,7 +248,7 @@ module hwd_regs
       RegId:          rdata = IdValue;
       RegVersion:     rdata = VersionValue;
       RegStatus: begin
-        rdata[StatusInit]  = init_done_i;
+        rdata[StatusInit]  = init_done_q;
         rdata[StatusFlush] = flush_busy_i;
         rdata[StatusErr]   = (err_status_i != '0);
       end
@@ -273,29 +282,25 @@ module hwd_regs
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prdata_q  <= '0;
-      pslverr_q <= 1'b0;
-    end else if (setup) begin
-      prdata_q  <= apb_pwrite_i ? '0 : rdata;
-      pslverr_q <= !mapped;
-    end
-  end
-
-  assign apb_prdata_o  = prdata_q;
-  assign apb_pready_o  = 1'b1;
-  assign apb_pslverr_o = pslverr_q;
+  // While the block is in reset an access phase waits, and its write strobes
+  // reach only logic held in reset. Out of reset a transfer completes in its
+  // access phase with the data of that cycle.
+  assign apb_pready_o  = rst_ni;
+  assign apb_prdata_o  = (access && !apb_pwrite_i) ? rdata : '0;
+  assign apb_pslverr_o = access && rst_ni && !mapped;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  // checked in reset too
+  `HWD_ASSERT(a_apb_wait_in_reset, !rst_ni |-> !apb_pready_o && !apb_pslverr_o, clk_i, 1'b1)
+
   `HWD_ASSERT(a_apb_setup_first,
-              apb_psel_i && apb_penable_i |-> $past(apb_psel_i && !apb_penable_i), clk_i, rst_ni)
-  `HWD_ASSERT(a_apb_addr_held, apb_psel_i && apb_penable_i |-> $stable(apb_paddr_i), clk_i, rst_ni)
-  `HWD_ASSERT(a_apb_write_held, apb_psel_i && apb_penable_i |-> $stable(apb_pwrite_i), clk_i,
-              rst_ni)
+              access |-> $past(apb_psel_i) && (!$past(apb_penable_i) || !$past(apb_pready_o)),
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_apb_addr_held, access |-> $stable(apb_paddr_i), clk_i, rst_ni)
+  `HWD_ASSERT(a_apb_write_held, access |-> $stable(apb_pwrite_i), clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_apb_psel_known, apb_psel_i, clk_i, rst_ni)
   `HWD_ASSERT(a_occ_trk_range, occ_trk <= OccTrkW'(NumTrk), clk_i, rst_ni)
 
