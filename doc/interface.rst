@@ -75,9 +75,10 @@ Clock and Reset
 The block has one clock, ``clk_i``, and one active-low asynchronous reset,
 ``rst_ni``. Every port, the APB port included, is synchronous to ``clk_i``.
 Assertion of ``rst_ni`` takes effect at once. Its release passes through a
-two-stage synchronizer, so the logic leaves reset on the second rising edge of
-``clk_i`` after ``rst_ni`` is seen high. Inputs presented before that edge are
-ignored.
+two-stage synchronizer. The first rising edge of ``clk_i`` that samples
+``rst_ni`` high is the synchronizer's first, the logic leaves reset on the
+second, and the cycle after that edge is the first cycle out of reset. Inputs
+presented before the first cycle out of reset have no effect.
 
 Effect of a reset
 -----------------
@@ -104,9 +105,9 @@ Array initialization
 --------------------
 
 After reset every bank writes every set of its tag and state arrays to
-invalid, which takes 256 cycles. ``STATUS.init_done`` is set when all four
-banks have finished. The port behaviour during and after initialization is
-listed below.
+invalid, one set per cycle. ``STATUS.init_done`` is set when all four banks
+have finished. The port behaviour during and after initialization is listed
+below.
 
 =========================  ==================================================
 Port                       While in reset or array initialization
@@ -114,18 +115,20 @@ Port                       While in reset or array initialization
 AXI AR, AW, W              ready low, no transfer accepted
 AXI R, B                   valid low
 D2H Request, Response,     valid low. Credit pulses are counted from the
-Data                       first cycle after the internal reset is released
+Data                       first cycle out of reset
 H2D credit outputs         low. The first credit pulses follow init done
 H2D message inputs         the host holds no credit, so any message is a
                            credit error (and is ignored while in reset)
 APB                        ``pready`` low while in reset, so an access
                            phase waits. Transfers complete from the first
-                           cycle after the internal reset is released
+                           cycle out of reset
 ``irq_o``                  low
 =========================  ==================================================
 
-In the first cycle after initialization ends, ``STATUS.init_done`` reads 1,
-the AXI ready signals may rise, and the H2D credit return starts. The block
+The first cycle after initialization comes 257 cycles after the first cycle
+out of reset (the number of sets plus one, so 5 cycles in the small build
+defined by ``HWD_SMALL``). In that cycle ``STATUS.init_done`` reads 1, the AXI
+ready signals may rise, and the H2D credit return starts. The block
 then returns the full depth of each H2D FIFO as credit pulses, one pulse per
 cycle on each credit output: 32 on ``h2d_req_credit_o``, 32 on
 ``h2d_rsp_credit_o`` and 32 on each bit of ``h2d_data_credit_o``. An AXI
@@ -404,13 +407,18 @@ cycle with the credit input high adds one credit, and each message sent uses
 one. A message is sent only when a credit is held, so a channel with no
 credit simply holds its messages inside the block. The link layer must not
 hold more than 255 credits of one channel outstanding at the block. A credit
-pulse and a message in the same cycle are both counted.
+pulse and a message in the same cycle are both counted. The credit of a pulse
+in cycle ``t`` can be used by a message in cycle ``t+2`` or later.
 
 The channels differ in what they may wait on. D2H Request may be held back
 by the host for any length of time. The block keeps serving hits and snoops
 while it waits. D2H Response and D2H Data wait on their own credits only and
 never on another transaction. On D2H Data, snoop data is sent ahead of write
 pull data when both are ready.
+
+The D2H channels are not ordered with each other. A request for a line can
+reach the host before the response of a snoop that took the line, and the
+host must accept it.
 
 H2D channels
 ------------
@@ -419,9 +427,12 @@ The block returns one credit per cycle at most on each H2D credit output.
 After initialization it returns the full FIFO depth, and then one credit for
 each FIFO entry it frees. An H2D Request credit is returned only when a snoop
 slot frees (its response and any data have been sent), so the host never has
-more than 32 snoops outstanding. H2D Response and H2D Data entries are freed
-without waiting on any D2H channel, on AXI backpressure or on a snoop. Each
-H2D Data lane has its own credits. A half may be sent on either lane.
+more than 32 snoops outstanding. The small build returns 8 H2D Request
+credits for its 4 snoop slots, so a snoop can wait in the FIFO for a slot,
+and its snoop targets count from the cycle in which it takes one. H2D
+Response and H2D Data entries are freed without waiting on any D2H channel,
+on AXI backpressure or on a snoop. Each H2D Data lane has its own credits.
+A half may be sent on either lane.
 
 Each H2D credit output is driven from a register and is high for one cycle
 per credit. The credit of a pulse that is high in cycle ``t`` can be used by a
@@ -880,7 +891,9 @@ Class              Value  Detected when                            ID fields   S
 ``ErrRspCqid``     0      GO for a CQID of a free, unissued or     cqid, uqid  unchanged
                           RdCurr tracker, GO with CQID 256 or
                           more, WritePull or Cmp with CQID below
-                          256 or above 271, opcode 3
+                          256 or above 255 plus the number of
+                          victim entries (271, and 259 in the
+                          small build), opcode 3
 ``ErrDataCqid``    1      half for a free or unissued tracker,     cqid        unchanged
                           CQID 256 or more
 ``ErrDupGo``       2      second GO for one tracker                cqid, uqid  first GO kept
@@ -986,9 +999,9 @@ Register              Bits    Access  Field
 ``OCC_TRK``           8:0     RO      ``trackers``, live trackers of all banks (0 to 256)
 ``OCC_SNP_VB``        5:0     RO      ``snoops``, live snoop slots (0 to 32)
 ``OCC_SNP_VB``        20:16   RO      ``victims``, live victim entries (0 to 16)
-``FLUSH_BASE_LO``     31:0    RW      byte address bits 31:0 (bits 5:0 ignored)
+``FLUSH_BASE_LO``     31:0    RW      byte address bits 31:0 (bits 5:0 read 0)
 ``FLUSH_BASE_HI``     19:0    RW      byte address bits 51:32
-``FLUSH_LIMIT_LO``    31:0    RW      byte address bits 31:0 (bits 5:0 ignored)
+``FLUSH_LIMIT_LO``    31:0    RW      byte address bits 31:0 (bits 5:0 read 0)
 ``FLUSH_LIMIT_HI``    19:0    RW      byte address bits 51:32
 ``FLUSH_CTRL``        0       WO      ``start``, write 1 to start. Ignored while busy
 ``FLUSH_CTRL``        1       WO      ``all``, 1 flush-all, 0 flush by range
@@ -1015,8 +1028,19 @@ the running flush.
 ``ERR_STATUS`` was last all clear, and they are cleared when ``ERR_STATUS``
 becomes all clear. When several errors are logged in one cycle, every one
 sets its status bit and is counted, and one of them is recorded as the first.
-A write of any value to ``ERR_COUNT`` clears it. An error event in the same
-cycle as a clearing write is counted after the clear.
+The first error logged need not come from the first offending message. A
+credit error is logged in the cycle after its message arrives, but every
+other class is logged only after its message leaves its H2D FIFO, which can
+be any number of cycles later.
+
+An error shows in ``ERR_STATUS`` and ``IRQ_STATUS`` in the cycle after it is
+logged, and ``ERR_COUNT`` counts it one cycle after that. A write that
+clears an ``ERR_STATUS`` bit in the cycle in which an error of its class is
+logged leaves the bit set, and ``ERR_FIRST`` and ``STATUS.error`` follow the
+bit. A write of any value to ``ERR_COUNT`` clears it. A clearing write in
+any cycle up to the first in which ``ERR_STATUS`` shows an error leaves that
+error counted, and a clearing write one cycle later removes it from the
+count.
 
 ``irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``, from a register, so it
 follows a change of either register one cycle later.
