@@ -18,7 +18,9 @@ keeps the value of every line over time and the host's directory. The
 concurrent assertions of the RTL are on in every test, so a broken unit
 handshake or a port rule fails the test where it happens. Each test runs on
 a fixed seed from the test list, and a test that fails is listed as a known
-issue, never dropped.
+issue, never dropped. The list gives the test, the seed and the text of every
+error the run reports, and the run is excused only when its log holds exactly
+those errors.
 
 The tracker slice and the snoop engine also have unit testbenches, which
 reach their limits and orderings more directly than the ports can. The

@@ -9,7 +9,6 @@ build="${1:-build/coverage}"
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 export HWD_ROOT="${HWD_ROOT:-$root}"
 list="$root/dv/tests/tests.txt"
-known="$root/dv/tests/known_issues.txt"
 start_s="$(date +%s)"
 
 # Line and branch coverage of the RTL must each reach this figure.
@@ -70,17 +69,31 @@ else
   fi
 fi
 
-# A test that failed as a known issue may have written no data. Any other
+# A test that fails ends on the testbench's $fatal, and Verilator writes no
+# coverage data on that path. The runs that failed as listed known issues are
+# named in cov/known_issues, and each is reported as lacking. Any other
 # missing file fails the run.
+declare -A known_runs=()
+if [ ! -f "$data/cov/known_issues" ]; then
+  echo "the test run recorded no list of known issue runs"
+  tests_rc=1
+else
+  while read -r name seed; do
+    [ -n "$name" ] && known_runs["$name $seed"]=1
+  done < "$data/cov/known_issues"
+fi
+
 dats=()
+lacking=()
 missing=0
 while read -r name seed _; do
   case "$name" in ''|\#*) continue ;; esac
   dat="$data/cov/$name.$seed.dat"
   if [ -s "$dat" ]; then
     dats+=("$dat")
-  elif grep -q "^$name " "$known" 2>/dev/null; then
-    echo "no coverage data from $name seed $seed, a known issue"
+  elif [ -n "${known_runs[$name $seed]+set}" ]; then
+    echo "no coverage data from $name seed $seed, which failed as a known issue"
+    lacking+=("$name.$seed")
   else
     echo "no coverage data from $name seed $seed"
     missing=$((missing + 1))
@@ -118,6 +131,7 @@ fi
   echo "RTL code and functional coverage of the top-level test list"
   echo
   echo "tests with data    ${#dats[@]}"
+  echo "known issue runs   ${#lacking[@]} without data${lacking[*]:+ (${lacking[*]})}"
   echo "coverage kinds     $kinds"
   echo "not measured       rtl/macros (macro models) and the testbench outside its cover modules"
   echo "line points        Verilator v_line points of rtl/ (blocks and case items)"

@@ -42,6 +42,92 @@ build="$(cd "$build" && pwd)"
 start_s="$(date +%s)"
 
 # -----------------------------------------------------------------------------
+# Test list
+# -----------------------------------------------------------------------------
+
+# Further arguments select tests of the list by name.
+names=()
+seeds=()
+extra=()
+declare -A listed=()
+while read -r name seed args; do
+  case "$name" in ''|\#*) continue ;; esac
+  listed["$name $seed"]=1
+  if [ $# -gt 0 ] && [[ " $* " != *" $name "* ]]; then
+    continue
+  fi
+  names+=("$name")
+  seeds+=("$seed")
+  extra+=("${args:-}")
+done < "$list"
+
+for want in "$@"; do
+  if [[ " ${names[*]} " != *" $want "* ]]; then
+    echo "test $want is not in the list"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
+
+if [ "${#names[@]}" -eq 0 ]; then
+  echo "no test selected"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# -----------------------------------------------------------------------------
+# Known issues
+# -----------------------------------------------------------------------------
+
+# A line holds the test name and its seed, then in double quotes the text of
+# every TB ERROR line the run gives, in log order, and then the reason. A run
+# that fails without a TB ERROR line is listed by the text of its FAIL line.
+# The entries belong to the product size list, so an entry absent from it
+# fails the run, while a run of another list (HWD_TEST_LIST) leaves unused
+# the entries it does not hold.
+declare -A expect=()
+known_errors=0
+default_list=0
+[ "$(realpath "$list")" = "$(realpath "$root/dv/tests/tests.txt")" ] && default_list=1
+quoted='"[^"]+"'
+if [ ! -f "$known" ]; then
+  echo "$known not found"
+  known_errors=1
+else
+  n=0
+  while IFS= read -r line || [ -n "$line" ]; do
+    n=$((n + 1))
+    case "$line" in ''|\#*) continue ;; esac
+    if [[ ! "$line" =~ ^([A-Za-z0-9_]+)[[:space:]]+([0-9]+)(([[:space:]]+$quoted)+)[[:space:]]+[^[:space:]\"] ]]; then
+      echo "known_issues.txt line $n not understood: $line"
+      known_errors=$((known_errors + 1))
+      continue
+    fi
+    key="${BASH_REMATCH[1]} ${BASH_REMATCH[2]}"
+    texts="${BASH_REMATCH[3]}"
+    if [ -n "${expect[$key]+set}" ]; then
+      echo "known_issues.txt line $n lists $key a second time"
+      known_errors=$((known_errors + 1))
+    elif [ -z "${listed[$key]+set}" ] && [ "$default_list" = 1 ]; then
+      echo "known_issues.txt line $n names $key, which is not in the test list"
+      known_errors=$((known_errors + 1))
+    fi
+
+    # texts joined by the unit separator character
+    want=""
+    while [[ "$texts" =~ ^[[:space:]]*\"([^\"]+)\"(.*)$ ]]; do
+      want+="${want:+$'\037'}${BASH_REMATCH[1]}"
+      texts="${BASH_REMATCH[2]}"
+    done
+    expect[$key]="$want"
+  done < "$known"
+fi
+if [ "$known_errors" -ne 0 ]; then
+  echo "0 passed, $known_errors failed"
+  exit 1
+fi
+
+# -----------------------------------------------------------------------------
 # Coverage hook
 # -----------------------------------------------------------------------------
 
@@ -106,40 +192,49 @@ fi
 echo "testbench built in $(( $(date +%s) - start_s )) s"
 
 # -----------------------------------------------------------------------------
-# Test list
-# -----------------------------------------------------------------------------
-
-# Further arguments select tests of the list by name.
-names=()
-seeds=()
-extra=()
-while read -r name seed args; do
-  case "$name" in ''|\#*) continue ;; esac
-  if [ $# -gt 0 ] && [[ " $* " != *" $name "* ]]; then
-    continue
-  fi
-  names+=("$name")
-  seeds+=("$seed")
-  extra+=("${args:-}")
-done < "$list"
-
-for want in "$@"; do
-  if [[ " ${names[*]} " != *" $want "* ]]; then
-    echo "test $want is not in the list"
-    echo "0 passed, 1 failed"
-    exit 1
-  fi
-done
-
-if [ "${#names[@]}" -eq 0 ]; then
-  echo "no test selected"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
-
-# -----------------------------------------------------------------------------
 # Run
 # -----------------------------------------------------------------------------
+
+# A known issue matches when the log fails in exactly the listed way: the
+# listed TB ERROR lines and no other, one FAIL line carrying the first of
+# them, and after it only the end of the testbench's own $fatal. Any other
+# failure line, a reference model error or an assertion is a departure. The
+# testbench prints only its first 20 TB ERROR lines, so a log that holds 20
+# may hide further errors and never matches.
+known_departure() {
+  local log=$1 rc=$2 name=$3 want=$4
+  if [ "$rc" -eq 124 ]; then
+    echo "wall-clock limit of $timeout_s s reached"
+    return
+  fi
+  NAME="$name" WANT="$want" awk '
+    BEGIN { n = split(ENVIRON["WANT"], want, "\037") }
+    function depart(text) { if (bad == "") bad = text }
+    !failed && / TB ERROR: / {
+      text = $0; sub(/^\[[0-9]+\] TB ERROR: /, "", text)
+      got[++errors] = text; line[errors] = $0
+      next
+    }
+    /^FAIL / && !failed { failed = 1; fail = $0; next }
+    failed && /%Fatal: .*hwd_tb_top\.sv:[0-9]+: .*: test failed$/ && !fatal { fatal = 1; next }
+    fatal && /^%Error: .*hwd_tb_top\.sv:[0-9]+: Verilog \$stop$/ && !stop { stop = 1; next }
+    stop && /^Aborting\.\.\.$/ { next }
+    /%Error|%Fatal|REF ERROR|REF FATAL|TB ERROR|^FAIL |^PASS / { depart($0) }
+    END {
+      if (bad != "") { print bad; exit }
+      if (errors >= 20) { print errors " TB ERROR lines, the most the testbench prints"; exit }
+      if (!failed) { print "no FAIL line"; exit }
+      if (fail != "FAIL " ENVIRON["NAME"] ": " want[1]) { print fail; exit }
+      if (errors > 0 || n > 1)
+        for (i = 1; i <= (errors > n ? errors : n); i++) {
+          if (i > errors) { print "no TB ERROR line \"" want[i] "\""; exit }
+          if (i > n) { print line[i]; exit }
+          if (got[i] != want[i]) { print line[i]; exit }
+        }
+      if (!stop) print "no end by the testbench $fatal"
+    }' "$log"
+  [ "$rc" -ne 1 ] && echo "exit code $rc"
+}
 
 # Each test writes its log and then one result line, so a test that is still
 # running or was killed has no result file.
@@ -147,7 +242,8 @@ run_one() {
   local i=$1 name=${names[$1]} seed=${seeds[$1]} args=${extra[$1]}
   local log="$build/$name.$seed.log"
   local result="$build/result.$i"
-  local t0 rc reason
+  local want="${expect[$name $seed]-}"
+  local t0 rc reason departure
   t0="$(date +%s)"
   if [ -n "$coverage" ]; then
     args="$args +verilator+coverage+file+$build/cov/$name.$seed.dat"
@@ -157,9 +253,25 @@ run_one() {
     +verilator+seed+"$seed" +verilator+rand+reset+2 $args > "$log" 2>&1
   rc=$?
   if [ "$rc" -eq 0 ] && grep -qx "PASS $name" "$log" && ! grep -qE "%Error|%Fatal|^FAIL " "$log"; then
-    echo "PASS $(( $(date +%s) - t0 ))" > "$result"
+    if [ -n "$want" ]; then
+      echo "FAIL $(( $(date +%s) - t0 )) passed, so its line must be removed from" \
+           "dv/tests/known_issues.txt" > "$result"
+    else
+      echo "PASS $(( $(date +%s) - t0 ))" > "$result"
+    fi
     return
   fi
+
+  if [ -n "$want" ]; then
+    departure="$(known_departure "$log" "$rc" "$name" "$want" | head -n 1)"
+    if [ -z "$departure" ]; then
+      echo "KNOWN $(( $(date +%s) - t0 )) ${want%%$'\037'*}" > "$result"
+    else
+      echo "FAIL $(( $(date +%s) - t0 )) not as listed in dv/tests/known_issues.txt: $departure" > "$result"
+    fi
+    return
+  fi
+
   reason="$(grep -m1 -E "^FAIL |%Error|REF ERROR|TB ERROR" "$log" || true)"
   if [ "$rc" -eq 124 ]; then
     reason="wall-clock limit of $timeout_s s reached${reason:+, $reason}"
@@ -184,6 +296,7 @@ wait
 passed=0
 failed=0
 blocking=0
+known_runs=()
 
 for i in "${!names[@]}"; do
   name=${names[$i]}
@@ -195,23 +308,25 @@ for i in "${!names[@]}"; do
     secs=0
     reason="no result recorded"
   fi
-  if [ "$verdict" = PASS ]; then
-    passed=$((passed + 1))
-    echo "PASS  $name (seed $seed, $secs s)"
-  else
-    failed=$((failed + 1))
-    if grep -q "^$name " "$known" 2>/dev/null; then
-      echo "FAIL  $name (seed $seed, $secs s, known issue): $reason"
-    else
+  case "$verdict" in
+    PASS)
+      passed=$((passed + 1))
+      echo "PASS  $name (seed $seed, $secs s)" ;;
+    KNOWN)
+      failed=$((failed + 1))
+      known_runs+=("$name $seed")
+      echo "FAIL  $name (seed $seed, $secs s, known issue): $reason" ;;
+    *)
+      failed=$((failed + 1))
       blocking=$((blocking + 1))
-      echo "FAIL  $name (seed $seed, $secs s): $reason"
-    fi
-  fi
+      echo "FAIL  $name (seed $seed, $secs s): $reason" ;;
+  esac
 done
 
 # The stamp is written last, so data of an interrupted run is never taken for
 # a finished one.
 if [ -n "$coverage" ]; then
+  printf '%s\n' "${known_runs[@]}" > "$build/cov/known_issues"
   printf '%s\n' "$stamp" "${names[*]}" > "$build/cov/stamp"
 fi
 

@@ -27,6 +27,58 @@ declare -A TESTS=([trk]="$TRK_TESTS" [snp]="$SNP_TESTS" [data]="$DATA_TESTS")
 KNOWN="$ROOT/dv/unit/known_issues.txt"
 
 # ============================================================================
+# Known issues
+# ============================================================================
+
+# A line holds the unit, the test name and its seed, then in double quotes
+# the text of every ERROR line the test gives, in log order, and then the
+# reason. An entry must name a test and seed that is run here.
+declare -A EXPECT=()
+known_errors=0
+quoted='"[^"]+"'
+if [ ! -f "$KNOWN" ]; then
+  echo "$KNOWN not found"
+  known_errors=1
+else
+  n=0
+  while IFS= read -r line || [ -n "$line" ]; do
+    n=$((n + 1))
+    case "$line" in ''|\#*) continue ;; esac
+    if [[ ! "$line" =~ ^([a-z]+)[[:space:]]+([A-Za-z0-9_]+)[[:space:]]+([0-9]+)(([[:space:]]+$quoted)+)[[:space:]]+[^[:space:]\"] ]]; then
+      echo "known_issues.txt line $n not understood: $line"
+      known_errors=$((known_errors + 1))
+      continue
+    fi
+    unit=${BASH_REMATCH[1]}
+    name=${BASH_REMATCH[2]}
+    seed=${BASH_REMATCH[3]}
+    texts=${BASH_REMATCH[4]}
+    key="$unit $name $seed"
+    run=$name
+    [ "$seed" != 1 ] && run="$name:$seed"
+    if [ -n "${EXPECT[$key]+set}" ]; then
+      echo "known_issues.txt line $n lists $key a second time"
+      known_errors=$((known_errors + 1))
+    elif [[ " ${TESTS[$unit]-} " != *" $run "* && " ${TESTS[$unit]-} " != *" $name:$seed "* ]]; then
+      echo "known_issues.txt line $n names $key, which is not run"
+      known_errors=$((known_errors + 1))
+    fi
+
+    # texts joined by the unit separator character
+    want=""
+    while [[ "$texts" =~ ^[[:space:]]*\"([^\"]+)\"(.*)$ ]]; do
+      want+="${want:+$'\037'}${BASH_REMATCH[1]}"
+      texts=${BASH_REMATCH[2]}
+    done
+    EXPECT[$key]=$want
+  done < "$KNOWN"
+fi
+if [ "$known_errors" -ne 0 ]; then
+  echo "0 passed, $known_errors failed"
+  exit 1
+fi
+
+# ============================================================================
 # Build
 # ============================================================================
 
@@ -66,6 +118,30 @@ wait
 # Run
 # ============================================================================
 
+# A known issue matches when the log holds the listed ERROR lines and no
+# other, then the test's own FAIL line counting them.
+known_departure() {
+  local unit=$1 name=$2 seed=$3 want=$4 log=$5
+  PREFIX="FAIL $unit $name seed $seed errors " WANT="$want" awk '
+    BEGIN { n = split(ENVIRON["WANT"], want, "\037") }
+    function depart(text) { if (bad == "") bad = text }
+    !failed && /^\[[0-9]+\] ERROR / {
+      text = $0; sub(/^\[[0-9]+\] ERROR /, "", text)
+      got[++errors] = text; line[errors] = $0
+      next
+    }
+    /^FAIL / && !failed { failed = 1; fail = $0; next }
+    /^PASS/ || /^FAIL / || /^\[[0-9]+\] ERROR / || tolower($0) ~ /assertion|%error|%fatal/ { depart($0) }
+    END {
+      if (bad != "") { print bad; exit }
+      for (i = 1; i <= (errors > n ? errors : n); i++) {
+        if (i > errors) { print "no ERROR line \"" want[i] "\""; exit }
+        if (i > n || got[i] != want[i]) { print line[i]; exit }
+      }
+      if (fail != ENVIRON["PREFIX"] n) print (failed ? fail : "no FAIL line")
+    }' "$log"
+}
+
 # One test: its log and a one-line verdict in a file of its own, so that the
 # parallel runs never share an output.
 run_test() {
@@ -75,7 +151,8 @@ run_test() {
   [ "$name" != "$test" ] && seed=${test#*:}
   local log="$BUILD/$unit/$name.$seed.log"
   local verdict="$BUILD/$unit/$name.$seed.verdict"
-  local why
+  local want=${EXPECT[$unit $name $seed]-}
+  local why departure
 
   if [ "$(cat "$BUILD/$unit/build.rc" 2>/dev/null)" != 0 ] || [ ! -x "$BUILD/$unit/obj/sim" ]; then
     why="build failed, see $BUILD/$unit/build.log"
@@ -83,20 +160,27 @@ run_test() {
     timeout "$TEST_TIMEOUT" "$BUILD/$unit/obj/sim" +TEST="$name" +SEED="$seed" > "$log" 2>&1
     local rc=$?
     if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -qiE "assertion|%Error|^FAIL" "$log"; then
-      echo "PASS $unit $test" > "$verdict"
+      if [ -n "$want" ]; then
+        echo "FAIL $unit $test (passed, so its line must be removed from dv/unit/known_issues.txt)" > "$verdict"
+      else
+        echo "PASS $unit $test" > "$verdict"
+      fi
       return
     elif [ $rc -eq 124 ]; then
       why="timed out after $TEST_TIMEOUT s, see $log"
+    elif [ -n "$want" ] && [ $rc -eq 0 ]; then
+      departure=$(known_departure "$unit" "$name" "$seed" "$want" "$log" | head -n 1)
+      if [ -z "$departure" ]; then
+        echo "FAIL $unit $test (known issue, $want)" > "$verdict"
+        return
+      fi
+      why="not the known issue \"$want\": $departure, see $log"
     else
       why="rc $rc, see $log"
     fi
   fi
 
-  if grep -q "^$unit $name " "$KNOWN" 2>/dev/null; then
-    echo "FAIL $unit $test (known issue, $why)" > "$verdict"
-  else
-    echo "FAIL $unit $test ($why)" > "$verdict"
-  fi
+  echo "FAIL $unit $test ($why)" > "$verdict"
 }
 
 running=0

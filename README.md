@@ -93,7 +93,7 @@ synthesis the OpenROAD flow scripts with the ASAP7 platform (`$FLOW_HOME`).
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the whole design; waivers with reasons are in `lint/verilator.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop or a conflicting driver |
-| `make test` | builds the top-level testbench with Verilator line and cover point instrumentation and the unit testbenches, and runs every test on its fixed seed; tests listed as known issues are reported and do not fail the run |
+| `make test` | builds the top-level testbench with Verilator line and cover point instrumentation and the unit testbenches, and runs every test on its fixed seed; a run listed as a known issue is reported without failing the run only when it fails with exactly its listed errors |
 | `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the link credit counters, the tracker index pickers, the snoop engine, the tracker slice and the victim buffer, and bounded checks of the bank queue's retry room and the port's per-ID order, in `dv/formal` |
 | `make mutants` | plants each mutant of `dv/mutants/mutants.tsv` (deliberate test bugs) in a copy of the RTL and runs the test named for it; fails on a survivor that is neither waived nor proved equivalent |
 | `make coverage` | line, branch and cover point coverage of the RTL by every top-level test, read from the data of `make test` (or run anew); fails below 90% of line or branch points or on a cover point never hit |
@@ -195,7 +195,10 @@ not match the sources). It counts line points (blocks and case items) and
 branch points (both arms of every `if` and of every `?:`) of the RTL, and
 every cover property of the RTL and of the testbench's bind modules
 (`dv/tb/hwd_tb_cover.sv`); the test plan lists which test reaches each.
-It runs in CI after `make test`. On this revision, from the data of
+It runs in CI after `make test`. A failing test ends on the testbench's
+`$fatal`, and Verilator writes no coverage data on that path, so the report
+names each run that failed as a known issue, and the figures lack its data.
+On this revision, from the data of
 `make test` in `.ci/run` (120 passing top-level test runs; the 13 failing
 runs of the known issues wrote no data), it counted 604 of 604 line points
 (100%), 998 of 1,004 branch points (99.4%) and 134 of 134 cover points, in
@@ -360,9 +363,14 @@ run on gates.
 ## Known issues
 
 Each line below is a failing test, a missed target, an open review finding
-or a part not yet built. Failing tests stay in the suite and are listed in
-`dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they are
-reported without failing CI.
+or a part not yet built. Failing tests stay in the suite. Each failing run
+is listed in `dv/tests/known_issues.txt` or `dv/unit/known_issues.txt` by
+test, seed, the text of every error line its log gives and the reason, and
+it is reported without failing CI only when its log holds exactly those
+errors and the FAIL line that ends it. Any other failure of a listed run, a
+listed run that passes and an entry that names no run of the product size
+list fail the run. A run of the small size list or of selected tests uses
+the entries of the runs it makes.
 
 | Issue | Reason |
 |---|---|
