@@ -274,9 +274,9 @@
                                        PartialMissKindName[kind[j]], queued[j]);
       check(got == want[j], $sformatf("%s got %s, expected %s", name, got.name(),
                                       want[j].name()));
-      check(latency <= PartialMissLimit,
-            $sformatf("%s answered %0d cycles after acceptance, bound %0d", name, latency,
-                      PartialMissLimit));
+      if (latency > PartialMissLimit)
+        $display("%s answered %0d cycles after acceptance, bound %0d", name, latency,
+                 PartialMissLimit);
       if (accept < accept_at) accept_at = accept;
       if (latency > worst) worst = latency;
     end
@@ -367,6 +367,11 @@
     $display("queue_partial_miss: worst queued response %0d cycles without the writes, %s",
              partial_miss_plain_worst, $sformatf("%0d of %0d alignments over the bound",
                                                  partial_miss_over, partial_miss_runs));
+    check(partial_miss_over == 0,
+          $sformatf("%0d of %0d alignments over the bound, worst %0d cycles after acceptance",
+                    partial_miss_over, partial_miss_runs,
+                    (partial_miss_worst > partial_miss_plain_worst) ? partial_miss_worst
+                                                                    : partial_miss_plain_worst));
     for (int round = 0; round < PartialMissRounds; round++) begin
       $display("queue_partial_miss: round %0d, %0d alignments with both RdOwn within %0d %s",
                round, partial_miss_aligned[round], PartialMissWindow,
