@@ -204,7 +204,10 @@ Named Races
 ===========
 
 The races that the specification singles out are listed below with their
-tests and points.
+tests and points. In every test the host agent also fails a device request
+and an eviction of one line that are open together. A request is open until
+the host has sent its GO and every half it gets, and an eviction until the
+host sends its Cmp.
 
 ========================================  ==============================  ========================================
 Race                                      Tests                           Cover points
@@ -224,6 +227,12 @@ eviction and snoop back to back           ``race_victim_snoop``,          ``c_sn
                                           ``race_t2_victim``
 chained write replayed on an owned line   ``race_chain_replay_m``,        ``c_park_owned_replay``,
                                           ``race_owned_replay_stream``    ``c_snoop_behind_owned_replay`` (RTL)
+older non-allocating read and a younger   ``order_read_same_id``,         line and branch coverage
+read or write of its port to the line,    ``order_read_two_ids``,
+the younger answered first by the host    ``order_write_after_read``
+device request and eviction of one line,  ``order_rdcurr_evict``,           line and branch coverage
+RdCurr included, in either order          ``order_evict_random``,
+                                          ``race_t2_victim``
 ========================================  ==============================  ========================================
 
 Resource Limits

@@ -94,6 +94,10 @@ module hwd_tb_host
   int     uqid_pull[int];
   int     next_uqid;
 
+  // lines of the device requests and evictions the host has not finished
+  longint req_open[int];
+  longint evict_open[int];
+
   // ===========================================================================
   // Knobs
   // ===========================================================================
@@ -308,6 +312,37 @@ module hwd_tb_host
     endcase
   endfunction
 
+  // ===========================================================================
+  // Requests and evictions of one line
+  // ===========================================================================
+
+  // A device request is open from its arrival until the host has sent its GO
+  // and every half it gets, and an eviction until the host sends its Cmp. A
+  // message that arrives in the cycle of that last H2D message was sent
+  // before the block could see it, so it still counts as overlapping.
+  function automatic void overlap_error(int cqid, d2h_req_op_e op, longint line, int other);
+    tb_error($sformatf("%s CQID %0d of line 0x%0h sent while %s CQID %0d (cycle %0d) is open",
+                       op.name(), cqid, line, jobs[other].op.name(), other,
+                       jobs[other].arrival));
+  endfunction
+
+  function automatic void overlap_check(int cqid, d2h_req_op_e op, longint line);
+    if (is_evict(op)) begin
+      foreach (req_open[c]) if (req_open[c] == line) overlap_error(cqid, op, line, c);
+    end else begin
+      foreach (evict_open[c]) if (evict_open[c] == line) overlap_error(cqid, op, line, c);
+    end
+  endfunction
+
+  function automatic void overlap_retire();
+    int done_q[$];
+    foreach (req_open[c])
+      if (!jobs.exists(c) || (jobs[c].granted && jobs[c].go_sent && jobs[c].half_sent[0] &&
+                              jobs[c].half_sent[1]))
+        done_q.push_back(c);
+    foreach (done_q[i]) req_open.delete(done_q[i]);
+  endfunction
+
   function automatic void finish_job(int cqid);
     longint line = jobs[cqid].line;
     void'(line_q[line].pop_front());
@@ -356,6 +391,19 @@ module hwd_tb_host
 
   function automatic void script_cmp(int cqid);
     if (script_job(cqid, "Cmp")) jobs[cqid].cmp_at = cycle;
+  endfunction
+
+  // moves a request to the head of its line, so the host answers it first
+  function automatic void script_first(int cqid);
+    longint line;
+    if (!script_job(cqid, "reorder")) return;
+    line = jobs[cqid].line;
+    foreach (line_q[line][i])
+      if (line_q[line][i] == cqid) begin
+        line_q[line].delete(i);
+        break;
+      end
+    line_q[line].push_front(cqid);
   endfunction
 
   function automatic void script_snoop(longint line, h2d_req_op_e op);
@@ -525,6 +573,8 @@ module hwd_tb_host
       cpu.delete();
       uqid_snoop.delete();
       uqid_pull.delete();
+      req_open.delete();
+      evict_open.delete();
       dir.delete();
       last_op.delete();
       snp_trk.delete();
@@ -609,6 +659,9 @@ module hwd_tb_host
           end else if (cqid >= NumTrk) begin
             tb_error($sformatf("read request with CQID %0d outside the tracker range", cqid));
           end
+          overlap_check(cqid, j.op, line);
+          if (is_evict(j.op)) evict_open[cqid] = line;
+          else req_open[cqid] = line;
           jobs[cqid] = j;
           line_q[line].push_back(cqid);
           foreach (snp_trk[l]) if (snp_trk[l] == cqid) snp_trk[l] = -1;
@@ -809,6 +862,7 @@ module hwd_tb_host
             h2d_rsp_o.cqid   <= cqid_t'(c);
             h2d_rsp_o.uqid   <= uqid_t'(j.pull_uqid);
             ref_cmp(c, cycle);
+            evict_open.delete(c);
             sent = 1'b1;
             finished = c;
           end
@@ -858,6 +912,8 @@ module hwd_tb_host
           jobs[c] = j;
         end
       end
+
+      overlap_retire();
 
       // retire finished reads
       begin
