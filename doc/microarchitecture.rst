@@ -160,7 +160,10 @@ It has exactly these forwards into T1:
 
 When T2 refuses a port request, younger requests of the same port to the
 same line in A or T1 are refused too, so they reach the retry list behind it
-in order.
+in order. When T2 allocates a RdCurr tracker without a way, every port
+request to the same line in A or T1 is refused, whatever its port, because
+the slice lookup of the section on non-allocating reads shows the tracker
+only from the next cycle.
 
 A victim entry found by the T1 search can be released before T2. The T2
 decision therefore uses the release pulses of the T1 and T2 cycles, and a
@@ -176,6 +179,42 @@ and snoop handshakes, the state row and tag writes and the data op. It
 passes the outcome (``t2_outcome_t``) to ``hwd_bank_answer``, which gives the
 ports their acks and landing credits at T2 and their done pulses at D2,
 sends the snoop result to the engine and raises the retry kick.
+
+Non-allocating reads
+--------------------
+
+A non-allocating read that misses an idle line takes a tracker without a
+way and sends RdCurr. It marks nothing in the state row. A non-allocating
+read that finds its line busy joins the chain like any other request, so that
+it cannot return data older than a write committed ahead of it. A RdCurr
+decided while its line sits in the victim buffer waits for the release of
+that entry.
+
+While a RdCurr tracker without a way is live, it is the only tracker of its
+line in the bank. T2 refuses every port request to that line, of any port,
+read or write, and the request waits in its port's retry list until the
+tracker retires and its retire pulses ``retry_kick``. The line therefore
+stays out of the cache until the host has answered the RdCurr, so it is
+never evicted or requested again while the RdCurr is outstanding, and a
+younger request of the same port is served after the RdCurr across IDs and
+across AR and AW. Snoops never look at these trackers. A snoop to the line
+finds it invalid or in the victim buffer and is answered from there, so no
+snoop waits on a RdCurr.
+
+The slice compares the T1 address with the line of every live RdCurr
+tracker without a way and registers the result for T2 (``rdcurr_hit``).
+The compare runs from registers to a register and is separate from the
+snoop presentation compare. A tracker allocated at T2 shows in the slice
+from the next cycle, and the refusal of the section on interlocks and
+forwards covers the requests in A and T1 of that cycle. A tracker that
+retires at T2 still counts for the op in T1 of the same cycle. That op is
+refused in the next cycle, inside the two cycles of the held retry kick, so
+it is issued again.
+
+Assertions check that no tracker is allocated for a line that has a live
+RdCurr tracker without a way, that such a tracker is allocated only for a
+line with no live tracker, and that a port request refused for it found
+its line neither valid nor busy.
 
 Arrays and Macros
 =================
@@ -671,12 +710,11 @@ Pipeline and tracker slice
 The slice offers a free index from registers and takes an allocation at T2.
 Chained trackers join the tail of their head's chain, and trackers allocated
 behind a victim entry wait for its release (a release in the allocation cycle
-counts). A non-allocating read takes a tracker without a way. It marks nothing
-busy when its line is idle, but it joins the chain when its line is busy, so
-that it cannot return data older than a write committed ahead of it. The slice issues its D2H requests with CQID ``{bank, index}``
-through the shared arbiter and matches GO and halves by index. It offers one
-op at a time, in the order given in the section on the tracker op register.
-At T2 the pipeline
+counts). A non-allocating read that misses an idle line takes a tracker
+without a way (see the section on non-allocating reads). The slice issues its
+D2H requests with CQID ``{bank, index}`` through the shared arbiter and
+matches GO and halves by index. It offers one op at a time, in the order
+given in the section on the tracker op register. At T2 the pipeline
 installs the state, queries the slice for a successor and for a parked snoop,
 hands the pointer in the state row over or clears busy, answers the parked
 snoop and pulses retire. Snoops query the head's status (``live``,
