@@ -127,6 +127,8 @@ module hwd_trk_slice_chk
     .probe_idx_o         (),
     .dpark_valid_i       (dpark_valid_i),
     .dpark_i             (dpark),
+    .rdcurr_addr_i       ('0),
+    .rdcurr_hit_o        (),
     .retire_valid_i      (retire_valid_i),
     .retire_idx_i        (retire_idx_i),
     .d2h_req_valid_o     (),

@@ -19,6 +19,7 @@ module hwd_bank_decide
   // verilator lint_on UNUSEDSIGNAL
   input  pipe_wdata_t                  t2_wdata_i,
   input  logic                         t2_kill_i,
+  input  logic                         rdcurr_hit_i,
   input  t2_view_t                     view_i,
 
   // outcome for the port and snoop answers
@@ -251,7 +252,8 @@ module hwd_bank_decide
         // Port requests
         // ---------------------------------------------------------------------
         OpPort: begin
-          if (t2_kill_i || in_flush) begin
+          if (t2_kill_i || in_flush || rdcurr_hit_i) begin
+            // a live RdCurr of the line keeps it out of the cache
             refuse = 1'b1;
           end else if (!t2_op_i.write && hit && !hit_busy) begin
             // read hit
@@ -559,6 +561,9 @@ module hwd_bank_decide
               t2_valid_i && (t2_op_i.kind == OpComplete) && !t2_op_i.alloc
               |-> !t2_op_i.write && !t2_op_i.go_err, clk_i, rst_ni)
   `HWD_ASSERT(a_park_on_busy, trk_park_valid_o |-> hit_busy, clk_i, rst_ni)
+  `HWD_ASSERT(a_rdcurr_line_absent,
+              t2_valid_i && (t2_op_i.kind == OpPort) && rdcurr_hit_i |-> !hit && !hit_busy,
+              clk_i, rst_ni)
   `HWD_ASSERT(a_parked_owner,
               t2_valid_i && (t2_op_i.kind == OpComplete) && trk_status_i.parked
               |-> t2_op_i.has_way && trk_status_i.live && trk_status_i.owned, clk_i, rst_ni)

@@ -51,6 +51,8 @@ module hwd_bank_pipe
   input  trk_idx_t                       trk_probe_idx_i,
   output logic                           trk_dpark_valid_o,
   output trk_park_t                      trk_dpark_o,
+  output line_addr_t                     trk_rdcurr_addr_o,
+  input  logic                           trk_rdcurr_hit_i,
   output logic                           retire_valid_o,
   output trk_idx_t                       retire_idx_o,
 
@@ -154,16 +156,21 @@ module hwd_bank_pipe
 
   // A refused port request also refuses the younger requests of its port to
   // the same line that are already in A or T1, so they keep their order in
-  // the port's retry list.
+  // the port's retry list. A new RdCurr tracker without a way refuses those
+  // of every port, because the slice lookup sees it only from the next cycle.
   logic refuse;
+  logic rdcurr_new;
   logic t1_kill_d;
   logic t2_kill_d;
 
-  assign t1_kill_d = refuse && (a_op.kind == OpPort) && (a_op.port == t2_op_q.port)
-                     && (a_op.addr == t2_op_q.addr);
+  assign rdcurr_new = trk_alloc_valid_o && !trk_alloc_o.chained
+                      && (trk_alloc_o.opcode == D2hRdCurr);
+
+  assign t1_kill_d = (a_op.kind == OpPort) && (a_op.addr == t2_op_q.addr)
+                     && ((refuse && (a_op.port == t2_op_q.port)) || rdcurr_new);
   assign t2_kill_d = t1_kill_q
-                     || (refuse && (t1_op_q.kind == OpPort) && (t1_op_q.port == t2_op_q.port)
-                         && (t1_op_q.addr == t2_op_q.addr));
+                     || ((t1_op_q.kind == OpPort) && (t1_op_q.addr == t2_op_q.addr)
+                         && ((refuse && (t1_op_q.port == t2_op_q.port)) || rdcurr_new));
 
   // ===========================================================================
   // Stage registers
@@ -195,6 +202,9 @@ module hwd_bank_pipe
   end
 
   assign init_done_o = tags_init_done;
+
+  // RdCurr lookup in the slice, registered there for T2
+  assign trk_rdcurr_addr_o = t1_op_q.addr;
 
   // ===========================================================================
   // Stage T1
@@ -257,6 +267,7 @@ module hwd_bank_pipe
     .t2_op_i              (t2_op_q),
     .t2_wdata_i           (t2_wdata_q),
     .t2_kill_i            (t2_kill_q),
+    .rdcurr_hit_i         (trk_rdcurr_hit_i),
     .view_i               (t2_view),
     .outcome_o            (t2_outcome),
     .trk_free_valid_i     (trk_free_valid_i),

@@ -29,6 +29,8 @@ module hwd_trk_slice
   output trk_idx_t                                      probe_idx_o,
   input  logic                                          dpark_valid_i,
   input  trk_park_t                                     dpark_i,
+  input  line_addr_t                                    rdcurr_addr_i,
+  output logic                                          rdcurr_hit_o,
   input  logic                                          retire_valid_i,
   input  trk_idx_t                                      retire_idx_i,
 
@@ -377,6 +379,32 @@ module hwd_trk_slice
   );
 
   // ===========================================================================
+  // RdCurr lookup
+  // ===========================================================================
+
+  // The T1 op's line against every live RdCurr tracker without a way, taken
+  // at the T1/T2 edge. A tracker allocated at T2 in this cycle is missed, so
+  // the pipeline refuses the same-line ops in A and T1 itself.
+  logic [TrkPerBank-1:0] rdcurr_vec;
+  logic [TrkPerBank-1:0] rdcurr_match;
+  logic                  rdcurr_hit_q;
+
+  for (genvar i = 0; i < TrkPerBank; i++) begin : g_rdcurr
+    assign rdcurr_vec[i]   = live_vec[i] && !rec_q[i].has_way && (rec_q[i].opcode == D2hRdCurr);
+    assign rdcurr_match[i] = rdcurr_vec[i] && (rec_q[i].addr == rdcurr_addr_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdcurr_hit_q <= 1'b0;
+    end else begin
+      rdcurr_hit_q <= |rdcurr_match;
+    end
+  end
+
+  assign rdcurr_hit_o = rdcurr_hit_q;
+
+  // ===========================================================================
   // Flush range and occupancy
   // ===========================================================================
 
@@ -521,8 +549,8 @@ module hwd_trk_slice
   // occupancy
   `HWD_ASSERT(a_trk_live_count, 32'(live_count_q) == $countones(live_vec), clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_trk_out_known, {free_valid_o, op_valid_o, d2h_req_valid_o, resend_valid_o,
-                    fill_valid_o, rb_fill_valid_o, inrange_live_o, live_count_o, probe_hit_o},
-                    clk_i, rst_ni)
+                    fill_valid_o, rb_fill_valid_o, inrange_live_o, live_count_o, probe_hit_o,
+                    rdcurr_hit_o}, clk_i, rst_ni)
 
   `HWD_COVER(c_trk_chain_wake, retire_valid_i && retire_succ_valid, clk_i, rst_ni)
   `HWD_COVER(c_trk_vb_same_cycle, alloc_valid_i && alloc_i.vb_wait && alloc_released,
@@ -544,6 +572,8 @@ module hwd_trk_slice
   logic [TrkPerBank-1:0] go_clash;
   logic [TrkPerBank-1:0] replay_clash;
   logic [TrkPerBank-1:0] ahead_live;
+  logic [TrkPerBank-1:0] alloc_line_live;
+  logic [TrkPerBank-1:0] alloc_line_rdcurr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -569,6 +599,8 @@ module hwd_trk_slice
     assign replay_clash[i] = owner_vec[i] && (trk_idx_t'(i) != replay_i.idx) &&
                              (rec_q[i].addr == rec_q[replay_i.idx].addr);
     assign ahead_live[i]   = live_vec[i] && ctl_q[i].succ_valid && (ctl_q[i].succ == op_o.idx);
+    assign alloc_line_live[i]   = live_vec[i] && (rec_q[i].addr == alloc_i.addr);
+    assign alloc_line_rdcurr[i] = rdcurr_vec[i] && (rec_q[i].addr == alloc_i.addr);
   end
 `endif
 
@@ -582,5 +614,11 @@ module hwd_trk_slice
               replay_clash == '0, clk_i, rst_ni)
   `HWD_ASSERT(a_trk_chain_order, op_fire |-> (ctl_q[op_o.idx].state != TrkChained) &&
               (ahead_live == '0), clk_i, rst_ni)
+
+  // a RdCurr tracker without a way is the only tracker of its line
+  `HWD_ASSERT(a_trk_rdcurr_alone, alloc_valid_i |-> alloc_line_rdcurr == '0, clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_rdcurr_first, alloc_valid_i && !alloc_i.chained && !alloc_i.has_way &&
+              (alloc_i.opcode == D2hRdCurr) |-> alloc_line_live == '0, clk_i, rst_ni)
+  `HWD_COVER(c_trk_rdcurr_hit, rdcurr_hit_q, clk_i, rst_ni)
 
 endmodule

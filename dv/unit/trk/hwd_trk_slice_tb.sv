@@ -47,6 +47,8 @@ module hwd_trk_slice_tb;
   trk_idx_t                                          probe_idx;
   logic                                              dpark_valid;
   trk_park_t                                         dpark;
+  line_addr_t                                        rdcurr_addr;
+  logic                                              rdcurr_hit;
   logic                                              retire_valid;
   trk_idx_t                                          retire_idx;
   logic                                              req_valid;
@@ -101,6 +103,8 @@ module hwd_trk_slice_tb;
       .probe_idx_o         (probe_idx),
       .dpark_valid_i       (dpark_valid),
       .dpark_i             (dpark),
+      .rdcurr_addr_i       (rdcurr_addr),
+      .rdcurr_hit_o        (rdcurr_hit),
       .retire_valid_i      (retire_valid),
       .retire_idx_i        (retire_idx),
       .d2h_req_valid_o     (req_valid),
@@ -268,6 +272,10 @@ module hwd_trk_slice_tb;
   bit                         eligible_q         [TrkPerBank];
   int                         probe_hits;
   bit                         query_override;
+  bit                         rdcurr_override;
+  line_addr_t                 rdcurr_next;
+  bit                         rdcurr_expect_q;
+  int                         rdcurr_hits;
   trk_idx_t                   query_next;
 
   logic                       op_valid_q;
@@ -481,6 +489,14 @@ module hwd_trk_slice_tb;
       if (model[t].live) probe_addr = model[t].a.addr;
     end
 
+    // RdCurr lookup of the T1 op, mostly on the line of a live tracker
+    rdcurr_addr = pick_addr($urandom_range(255));
+    if (rdcurr_override) rdcurr_addr = rdcurr_next;
+    else if (chance(60)) begin
+      int t = $urandom_range(TrkPerBank - 1);
+      if (model[t].live) rdcurr_addr = model[t].a.addr;
+    end
+
     // T2 of accepted ops
     if (t2_pending.size() > 0 && t2_pending[0].due <= cycle) begin
       t2_pending_t t = t2_pending.pop_front();
@@ -622,14 +638,15 @@ module hwd_trk_slice_tb;
     fire_op      = 0;
     fire_commit  = 0;
     if (!rst_n) begin
-      released_at    = cycle;
-      op_valid_q     = 1'b0;
-      req_valid_q    = 1'b0;
-      resend_valid_q = '0;
-      resend_cause   = 1'b0;
-      waiter_prev    = 1'b0;
-      flush_q        = 1'b0;
-      idle_age       = FlushHold;
+      released_at     = cycle;
+      op_valid_q      = 1'b0;
+      req_valid_q     = 1'b0;
+      resend_valid_q  = '0;
+      resend_cause    = 1'b0;
+      waiter_prev     = 1'b0;
+      flush_q         = 1'b0;
+      idle_age        = FlushHold;
+      rdcurr_expect_q = 1'b0;
       if (op_valid || req_valid || |resend_valid || |fill_valid || |rb_valid)
         fail("valid output high while in reset");
       return;
@@ -761,6 +778,7 @@ module hwd_trk_slice_tb;
     if (op_valid) check_op_offer(op);
     check_inrange();
     check_probe();
+    check_rdcurr();
 
     // error outputs
     for (int k = 0; k < ErrPerSlice; k++) if (err[k].valid) check_err(k, err[k]);
@@ -1001,6 +1019,20 @@ module hwd_trk_slice_tb;
   function automatic bit probe_eligible(int i);
     trk_model_t m = model[i];
     return m.live && m.got_go && !m.go_err && installs(i) && !m.parked && !m.op_taken;
+  endfunction
+
+  // The lookup is registered, so it answers for the line and the table of
+  // the previous cycle.
+  function automatic void check_rdcurr();
+    bit expect_hit = 1'b0;
+    if (rdcurr_hit !== rdcurr_expect_q)
+      fail($sformatf("RdCurr lookup gave %0d, expected %0d", rdcurr_hit, rdcurr_expect_q));
+    if (rdcurr_expect_q) rdcurr_hits++;
+    for (int i = 0; i < TrkPerBank; i++)
+    if (model[i].live && !model[i].a.has_way && model[i].opcode == D2hRdCurr &&
+        model[i].a.addr == rdcurr_addr)
+      expect_hit = 1'b1;
+    rdcurr_expect_q = expect_hit;
   endfunction
 
   function automatic void check_probe();
@@ -2825,6 +2857,62 @@ module hwd_trk_slice_tb;
     if (probe_hits == 0) fail("no probe hit was checked");
   endtask
 
+  task automatic expect_rdcurr(line_addr_t addr, bit hit, string what);
+    rdcurr_override = 1'b1;
+    rdcurr_next     = addr;
+    tick(2);
+    if (rdcurr_hit !== hit)
+      fail($sformatf("RdCurr lookup %s gave %0d, expected %0d", what, rdcurr_hit, hit));
+  endtask
+
+  // RdCurr trackers without a way are found by line from allocation to retire
+  task automatic test_rdcurr_lookup();
+    int         c;
+    int         v;
+    int         r;
+    int         w;
+    int         hits = rdcurr_hits;
+    line_addr_t la = pick_addr(140);
+    do_alloc(D2hRdCurr, 0, 0, 0, -1, 0, 0, la, 0, 90, c);
+    do_alloc(D2hRdCurr, 0, 0, 0, -1, 1, 5, la + 4, 1, 91, v);
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, la + 8, 2, 92, r);
+    do_alloc(D2hRdOwn, 1, 1, 0, -1, 0, 0, la + 12, 3, 93, w);
+    expect_rdcurr(la, 1, "of a RdCurr");
+    expect_rdcurr(la + 4, 1, "of a RdCurr waiting for its victim entry");
+    expect_rdcurr(la + 8, 0, "of an allocating read");
+    expect_rdcurr(la + 12, 0, "of a write");
+    expect_rdcurr(la + 16, 0, "of an idle line");
+
+    wait_issued(c);
+    wait_issued(r);
+    wait_issued(w);
+    expect_rdcurr(la, 1, "of a sent RdCurr");
+    send_half(c, 1);
+    tick(8);
+    expect_rdcurr(la, 1, "of a RdCurr with one half");
+    send_half(c, 0);
+    wait_free(c);
+    expect_rdcurr(la, 0, "of a retired RdCurr");
+
+    release_req  = 1'b1;
+    release_next = 4'd5;
+    wait_issued(v);
+    expect_rdcurr(la + 4, 1, "of a RdCurr sent after its victim entry");
+    send_half(v, 0);
+    send_half(v, 1);
+    send_go(r, MesiS);
+    send_half(r, 0);
+    send_half(r, 1);
+    send_go(w, MesiM);
+    send_half(w, 0);
+    send_half(w, 1);
+    wait_free(v);
+    expect_rdcurr(la + 4, 0, "of a retired RdCurr");
+    rdcurr_override = 1'b0;
+    wait_quiet();
+    if (rdcurr_hits == hits) fail("no RdCurr lookup hit was checked");
+  endtask
+
   // one D2H request, one GO and two halves per cycle
   task automatic test_rate();
     int     idx   [$];
@@ -3093,6 +3181,8 @@ module hwd_trk_slice_tb;
     probe_override     = 0;
     probe_hits         = 0;
     query_override     = 0;
+    rdcurr_override    = 0;
+    rdcurr_hits        = 0;
     auto_answer        = 0;
     fair_checks        = 0;
     worst_wait         = 0;
@@ -3128,6 +3218,7 @@ module hwd_trk_slice_tb;
       "park_status":  test_park_status();
       "write_go_i":   test_write_go_i();
       "park_direct":  test_park_direct();
+      "rdcurr_lookup": test_rdcurr_lookup();
       "inrange":      test_inrange();
       "rate":         test_rate();
       "reset":        test_reset();
