@@ -190,31 +190,41 @@ it cannot return data older than a write committed ahead of it. A RdCurr
 decided while its line sits in the victim buffer waits for the release of
 that entry.
 
-While a RdCurr tracker without a way is live, it is the only tracker of its
-line in the bank. T2 refuses every port request to that line, of any port,
-read or write, and the request waits in its port's retry list until the
-tracker retires and its retire pulses ``retry_kick``. The line therefore
-stays out of the cache until the host has answered the RdCurr, so it is
-never evicted or requested again while the RdCurr is outstanding, and a
-younger request of the same port is served after the RdCurr across IDs and
-across AR and AW. Snoops never look at these trackers. A snoop to the line
-finds it invalid or in the victim buffer and is answered from there, so no
-snoop waits on a RdCurr.
+A port request that misses a line on which a RdCurr tracker without a way
+is live is decided as a miss that takes a way, whatever its cache
+attribute. It writes the tag in state I, marks the way busy with its own
+tracker as the head of the line's chain, and may evict a victim like any
+other miss. Its tracker is held, as a tracker behind a victim entry is,
+until the RdCurr tracker retires, and only then sends its request. A
+non-allocating read decided this way sends RdCurr and installs nothing, so
+its way is left I at completion, as for a chained RdCurr. Every later
+request to the line finds it busy and joins the chain.
+
+The host therefore answers the RdCurr before any other device request of
+the line is sent, and the line stays out of the cache until then. It is
+never evicted while the RdCurr is outstanding, and a younger request of the
+same port is served after the RdCurr, across IDs and across AR and AW, so it
+cannot return older data. A chain head held for a RdCurr owns nothing. A
+snoop to the line is answered from the stable state I, or from the victim
+buffer, and never waits on a RdCurr.
 
 The slice compares the T1 address with the line of every live RdCurr
-tracker without a way and registers the result for T2 (``rdcurr_hit``).
-The compare runs from registers to a register and is separate from the
-snoop presentation compare. A tracker allocated at T2 shows in the slice
-from the next cycle, and the refusal of the section on interlocks and
-forwards covers the requests in A and T1 of that cycle. A tracker that
-retires at T2 still counts for the op in T1 of the same cycle. That op is
-refused in the next cycle, inside the two cycles of the held retry kick, so
-it is issued again.
+tracker without a way and registers the hit and the tracker index for T2
+(``rdcurr_hit``, ``rdcurr_idx``). At most one such tracker is live for a
+line, because a later request finds the line busy. The compare runs from
+registers to a register and is separate from the snoop presentation
+compare. A retire of that index at T2 in the T1 or T2 cycle of the op
+clears the hit, and the held tracker counts a retire in its allocation
+cycle, as for victim releases. A RdCurr tracker allocated at T2 shows in
+the slice from the next cycle. Port requests to the same line that are in A
+or T1 in that cycle, of any port, are refused, and they are issued again on
+the retry kick of that tracker's retire.
 
-Assertions check that no tracker is allocated for a line that has a live
-RdCurr tracker without a way, that such a tracker is allocated only for a
-line with no live tracker, and that a port request refused for it found
-its line neither valid nor busy.
+Assertions check that a tracker allocated for a line with a live RdCurr
+tracker without a way holds a way and waits for that tracker, that no
+tracker of such a line sends its request while the RdCurr tracker is live,
+and that such a RdCurr tracker is allocated only for a line with no live
+tracker.
 
 Arrays and Macros
 =================
