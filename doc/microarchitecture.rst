@@ -160,10 +160,7 @@ It has exactly these forwards into T1:
 
 When T2 refuses a port request, younger requests of the same port to the
 same line in A or T1 are refused too, so they reach the retry list behind it
-in order. When T2 allocates a RdCurr tracker without a way, every port
-request to the same line in A or T1 is refused, whatever its port, because
-the slice lookup of the section on non-allocating reads shows the tracker
-only from the next cycle.
+in order.
 
 A victim entry found by the T1 search can be released before T2. The T2
 decision therefore uses the release pulses of the T1 and T2 cycles, and a
@@ -216,9 +213,15 @@ registers to a register and is separate from the snoop presentation
 compare. A retire of that index at T2 in the T1 or T2 cycle of the op
 clears the hit, and the held tracker counts a retire in its allocation
 cycle, as for victim releases. A RdCurr tracker allocated at T2 shows in
-the slice from the next cycle. Port requests to the same line that are in A
-or T1 in that cycle, of any port, are refused, and they are issued again on
-the retry kick of that tracker's retire.
+the slice from the next cycle, so the same-line op in T1 in that cycle takes
+the hit and the index from the allocation itself (a forward of the T2 line
+and the free index). An op in A in that cycle reaches T1 when the slice
+already holds the tracker.
+
+An op that finds both a live RdCurr tracker and a victim entry of its line
+waits only for the RdCurr tracker, which waits for the entry itself. A
+release of the entry in the T1 or T2 cycle therefore does not let it send
+its request at once.
 
 Assertions check that a tracker allocated for a line with a live RdCurr
 tracker without a way holds a way and waits for that tracker, that no
@@ -615,6 +618,11 @@ want of a victim entry, an entry is first offered to it. A done pulse marks the
 end of a request, and a read is returned only when its done and all its data
 are in. Lines come from the data array at D2 and halves come from the tracker
 slice, and each consumer takes only the lines addressed to it.
+
+A port holds a request back while an older request of the port to the same
+line is in its output register or waits for its ack, so the requests of one
+port to one line reach T2 in the order the port issued them, across IDs and
+across reads and writes.
 
 Inside the port each bank has a queue of four reads and four writes in front
 of its retry list. A line whose bank queue is full is linked into a wait list
