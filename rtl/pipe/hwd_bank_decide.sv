@@ -20,6 +20,7 @@ module hwd_bank_decide
   input  pipe_wdata_t                  t2_wdata_i,
   input  logic                         t2_kill_i,
   input  logic                         rdcurr_hit_i,
+  input  trk_idx_t                     rdcurr_idx_i,
   input  t2_view_t                     view_i,
 
   // outcome for the port and snoop answers
@@ -252,8 +253,7 @@ module hwd_bank_decide
         // Port requests
         // ---------------------------------------------------------------------
         OpPort: begin
-          if (t2_kill_i || in_flush || rdcurr_hit_i) begin
-            // a live RdCurr of the line keeps it out of the cache
+          if (t2_kill_i || in_flush) begin
             refuse = 1'b1;
           end else if (!t2_op_i.write && hit && !hit_busy) begin
             // read hit
@@ -289,7 +289,7 @@ module hwd_bank_decide
             if (!t2_op_i.alloc) begin
               trk_alloc_o.opcode = D2hRdCurr;
             end
-          end else if (!t2_op_i.alloc) begin
+          end else if (!t2_op_i.alloc && !rdcurr_hit_i) begin
             // non-allocating read miss goes to the host and marks no line
             trk_alloc_valid_o      = 1'b1;
             trk_alloc_o.opcode     = D2hRdCurr;
@@ -311,12 +311,19 @@ module hwd_bank_decide
             refuse    = 1'b1;
             vb_want_o = 1'b1;
           end else begin
-            // miss takes the victim way
+            // Miss takes the victim way. Behind a RdCurr without a way it
+            // heads the line's chain and waits for that tracker alone, which
+            // itself waits for any victim entry of the line.
             trk_alloc_valid_o      = 1'b1;
             trk_alloc_o.issue      = 1'b1;
             trk_alloc_o.has_way    = 1'b1;
             trk_alloc_o.way        = vic_way;
-            trk_alloc_o.vb_wait    = view_i.vb.hit;
+            trk_alloc_o.vb_wait    = view_i.vb.hit && !rdcurr_hit_i;
+            trk_alloc_o.rdcurr_wait = rdcurr_hit_i;
+            trk_alloc_o.rdcurr_idx  = rdcurr_idx_i;
+            if (!t2_op_i.alloc) begin
+              trk_alloc_o.opcode = D2hRdCurr;
+            end
             t2_tag_o.valid         = 1'b1;
             t2_tag_o.way           = vic_way;
             row.ways[vic_way]      = '{ptr: trk_free_idx_i, busy: 1'b1, mesi: MesiI};
@@ -562,8 +569,14 @@ module hwd_bank_decide
               |-> !t2_op_i.write && !t2_op_i.go_err, clk_i, rst_ni)
   `HWD_ASSERT(a_park_on_busy, trk_park_valid_o |-> hit_busy, clk_i, rst_ni)
   `HWD_ASSERT(a_rdcurr_line_absent,
-              t2_valid_i && (t2_op_i.kind == OpPort) && rdcurr_hit_i |-> !hit && !hit_busy,
+              t2_valid_i && (t2_op_i.kind == OpPort) && rdcurr_hit_i |-> !hit || hit_busy,
               clk_i, rst_ni)
+  `HWD_ASSERT(a_rdcurr_not_first,
+              trk_alloc_valid_o && rdcurr_hit_i |-> trk_alloc_o.has_way, clk_i, rst_ni)
+  `HWD_COVER(c_rdcurr_held_on_victim,
+             trk_alloc_valid_o && trk_alloc_o.rdcurr_wait && view_i.vb.hit, clk_i, rst_ni)
+  `HWD_COVER(c_rdcurr_held_evicts,
+             trk_alloc_valid_o && trk_alloc_o.rdcurr_wait && vb_alloc_valid_o, clk_i, rst_ni)
   `HWD_ASSERT(a_parked_owner,
               t2_valid_i && (t2_op_i.kind == OpComplete) && trk_status_i.parked
               |-> t2_op_i.has_way && trk_status_i.live && trk_status_i.owned, clk_i, rst_ni)

@@ -53,6 +53,7 @@ module hwd_bank_pipe
   output trk_park_t                      trk_dpark_o,
   output line_addr_t                     trk_rdcurr_addr_o,
   input  logic                           trk_rdcurr_hit_i,
+  input  trk_idx_t                       trk_rdcurr_idx_i,
   output logic                           retire_valid_o,
   output trk_idx_t                       retire_idx_o,
 
@@ -156,21 +157,55 @@ module hwd_bank_pipe
 
   // A refused port request also refuses the younger requests of its port to
   // the same line that are already in A or T1, so they keep their order in
-  // the port's retry list. A new RdCurr tracker without a way refuses those
-  // of every port, because the slice lookup sees it only from the next cycle.
+  // the port's retry list.
   logic refuse;
-  logic rdcurr_new;
   logic t1_kill_d;
   logic t2_kill_d;
 
-  assign rdcurr_new = trk_alloc_valid_o && !trk_alloc_o.chained
+  assign t1_kill_d = refuse && (a_op.kind == OpPort) && (a_op.port == t2_op_q.port)
+                     && (a_op.addr == t2_op_q.addr);
+  assign t2_kill_d = t1_kill_q
+                     || (refuse && (t1_op_q.kind == OpPort) && (t1_op_q.port == t2_op_q.port)
+                         && (t1_op_q.addr == t2_op_q.addr));
+
+  // ===========================================================================
+  // RdCurr lookup
+  // ===========================================================================
+
+  // The slice compares the T1 line with its RdCurr trackers without a way
+  // and registers the result. A tracker allocated at T2 in that cycle is
+  // forwarded here, and one retired at T2 in that cycle is masked at T2.
+  logic     rdcurr_new;
+  logic     rdcurr_fwd_q;
+  trk_idx_t rdcurr_fwd_idx_q;
+  logic     retire_q;
+  trk_idx_t retire_idx_q;
+  logic     rdcurr_hit;
+  trk_idx_t rdcurr_idx;
+
+  assign trk_rdcurr_addr_o = t1_op_q.addr;
+
+  assign rdcurr_new = trk_alloc_valid_o && !trk_alloc_o.has_way
                       && (trk_alloc_o.opcode == D2hRdCurr);
 
-  assign t1_kill_d = (a_op.kind == OpPort) && (a_op.addr == t2_op_q.addr)
-                     && ((refuse && (a_op.port == t2_op_q.port)) || rdcurr_new);
-  assign t2_kill_d = t1_kill_q
-                     || ((t1_op_q.kind == OpPort) && (t1_op_q.addr == t2_op_q.addr)
-                         && ((refuse && (t1_op_q.port == t2_op_q.port)) || rdcurr_new));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdcurr_fwd_q     <= 1'b0;
+      rdcurr_fwd_idx_q <= '0;
+      retire_q         <= 1'b0;
+      retire_idx_q     <= '0;
+    end else begin
+      rdcurr_fwd_q     <= rdcurr_new && t1_valid_q && (t1_op_q.kind == OpPort)
+                          && (t1_op_q.addr == t2_op_q.addr);
+      rdcurr_fwd_idx_q <= trk_alloc_o.idx;
+      retire_q         <= retire_valid_o;
+      retire_idx_q     <= retire_idx_o;
+    end
+  end
+
+  assign rdcurr_hit = rdcurr_fwd_q
+                      || (trk_rdcurr_hit_i && !(retire_q && (retire_idx_q == trk_rdcurr_idx_i)));
+  assign rdcurr_idx = rdcurr_fwd_q ? rdcurr_fwd_idx_q : trk_rdcurr_idx_i;
 
   // ===========================================================================
   // Stage registers
@@ -202,9 +237,6 @@ module hwd_bank_pipe
   end
 
   assign init_done_o = tags_init_done;
-
-  // RdCurr lookup in the slice, registered there for T2
-  assign trk_rdcurr_addr_o = t1_op_q.addr;
 
   // ===========================================================================
   // Stage T1
@@ -267,7 +299,8 @@ module hwd_bank_pipe
     .t2_op_i              (t2_op_q),
     .t2_wdata_i           (t2_wdata_q),
     .t2_kill_i            (t2_kill_q),
-    .rdcurr_hit_i         (trk_rdcurr_hit_i),
+    .rdcurr_hit_i         (rdcurr_hit),
+    .rdcurr_idx_i         (rdcurr_idx),
     .view_i               (t2_view),
     .outcome_o            (t2_outcome),
     .trk_free_valid_i     (trk_free_valid_i),
@@ -397,6 +430,12 @@ module hwd_bank_pipe
   `HWD_ASSERT(a_host_load_fresh,
               data_op_valid_o && (data_op_o.dst == DstHost) |-> !host_loaded_q[data_op_o.host_idx],
               clk_i, rst_ni)
+  `HWD_ASSERT(a_rdcurr_fwd_alone, rdcurr_fwd_q |-> !trk_rdcurr_hit_i, clk_i, rst_ni)
+  `HWD_COVER(c_rdcurr_fwd, t2_valid_q && (t2_op_q.kind == OpPort) && rdcurr_fwd_q, clk_i, rst_ni)
+  `HWD_COVER(c_rdcurr_fwd_held, rdcurr_fwd_q && trk_alloc_valid_o && trk_alloc_o.rdcurr_wait,
+             clk_i, rst_ni)
+  `HWD_COVER(c_rdcurr_retire_masked, t2_valid_q && (t2_op_q.kind == OpPort) && trk_rdcurr_hit_i
+             && !rdcurr_hit, clk_i, rst_ni)
   `HWD_ASSERT(a_kill_port_only, t2_valid_q && t2_kill_q |-> t2_op_q.kind == OpPort,
               clk_i, rst_ni)
   `HWD_ASSERT(a_no_grant_before_init, !tags_init_done |-> !grant, clk_i, rst_ni)

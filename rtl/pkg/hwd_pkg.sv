@@ -389,6 +389,8 @@ package hwd_pkg;
     trk_idx_t    head;
     logic        vb_wait;
     vic_idx_t    vb_idx;
+    logic        rdcurr_wait;
+    trk_idx_t    rdcurr_idx;
   } trk_alloc_t;
 
   typedef enum logic [1:0] {

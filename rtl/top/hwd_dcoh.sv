@@ -133,6 +133,7 @@ module hwd_dcoh
   trk_idx_t     [NumBanks-1:0]                                 trk_probe_idx;
   line_addr_t   [NumBanks-1:0]                                 trk_rdcurr_addr;
   logic         [NumBanks-1:0]                                 trk_rdcurr_hit;
+  trk_idx_t     [NumBanks-1:0]                                 trk_rdcurr_idx;
   logic         [NumBanks-1:0]                                 trk_dpark_valid;
   trk_park_t    [NumBanks-1:0]                                 trk_dpark;
   logic         [NumBanks-1:0]                                 snp_park;
@@ -350,6 +351,7 @@ module hwd_dcoh
       .trk_probe_idx_i      (trk_probe_idx[b]),
       .trk_rdcurr_addr_o    (trk_rdcurr_addr[b]),
       .trk_rdcurr_hit_i     (trk_rdcurr_hit[b]),
+      .trk_rdcurr_idx_i     (trk_rdcurr_idx[b]),
       .trk_dpark_valid_o    (trk_dpark_valid[b]),
       .trk_dpark_o          (trk_dpark[b]),
       .retire_valid_o       (retire_valid[b]),
@@ -427,6 +429,7 @@ module hwd_dcoh
       .dpark_i            (trk_dpark[b]),
       .rdcurr_addr_i      (trk_rdcurr_addr[b]),
       .rdcurr_hit_o       (trk_rdcurr_hit[b]),
+      .rdcurr_idx_o       (trk_rdcurr_idx[b]),
       .retire_valid_i     (retire_valid[b]),
       .retire_idx_i       (retire_idx[b]),
       .d2h_req_valid_o    (trk_req_valid[b]),

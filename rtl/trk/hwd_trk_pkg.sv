@@ -21,11 +21,13 @@ package hwd_trk_pkg;
     port_t       port;
     buf_idx_t    buf_idx;
     vic_idx_t    vb_idx;
+    trk_idx_t    rdcurr_idx;
   } trk_rec_t;
 
   // progress, links and park record, reset
   typedef struct packed {
     trk_state_e  state;
+    logic        rdcurr_wait;
     logic        issued;
     logic        got_go;
     mesi_e       go_state;

@@ -31,6 +31,7 @@ module hwd_trk_slice
   input  trk_park_t                                     dpark_i,
   input  line_addr_t                                    rdcurr_addr_i,
   output logic                                          rdcurr_hit_o,
+  output trk_idx_t                                      rdcurr_idx_o,
   input  logic                                          retire_valid_i,
   input  trk_idx_t                                      retire_idx_i,
 
@@ -207,9 +208,16 @@ module hwd_trk_slice
       end
 
       // victim entry released
-      if ((ctl_q[i].state == TrkVbWait) && vb_release_valid_i &&
+      if ((ctl_q[i].state == TrkVbWait) && !ctl_q[i].rdcurr_wait && vb_release_valid_i &&
           (rec_q[i].vb_idx == vb_release_idx_i)) begin
         ctl_d[i].state = TrkReady;
+      end
+
+      // RdCurr of the line retired
+      if ((ctl_q[i].state == TrkVbWait) && ctl_q[i].rdcurr_wait && retire_valid_i &&
+          (rec_q[i].rdcurr_idx == retire_idx_i)) begin
+        ctl_d[i].state       = TrkReady;
+        ctl_d[i].rdcurr_wait = 1'b0;
       end
 
       // successor becomes the head
@@ -242,8 +250,13 @@ module hwd_trk_slice
         ctl_d[i]         = '0;
         ctl_d[i].tail    = alloc_i.idx;
         ctl_d[i].inrange = alloc_inrange;
+        // A retire cannot share T2 with the allocation, so a held head
+        // always starts waiting.
         if (alloc_i.chained) begin
           ctl_d[i].state = TrkChained;
+        end else if (alloc_i.rdcurr_wait) begin
+          ctl_d[i].state       = TrkVbWait;
+          ctl_d[i].rdcurr_wait = 1'b1;
         end else if (alloc_i.vb_wait && !alloc_released) begin
           ctl_d[i].state = TrkVbWait;
         end else begin
@@ -274,6 +287,7 @@ module hwd_trk_slice
         rec_q[i].port    <= alloc_i.port;
         rec_q[i].buf_idx <= alloc_i.buf_idx;
         rec_q[i].vb_idx  <= alloc_i.vb_idx;
+        rec_q[i].rdcurr_idx <= alloc_i.rdcurr_idx;
       end else if (replay_valid_i && (replay_i.idx == trk_idx_t'(i))) begin
         // An owned replay completes like an ownership read that got GO-M.
         if (replay_i.outcome == ReplayOwned) begin
@@ -382,27 +396,40 @@ module hwd_trk_slice
   // RdCurr lookup
   // ===========================================================================
 
-  // The T1 op's line against every live RdCurr tracker without a way, taken
-  // at the T1/T2 edge. A tracker allocated at T2 in this cycle is missed, so
-  // the pipeline refuses the same-line ops in A and T1 itself.
+  // A tracker allocated or retired at T2 in the compare cycle is missed
+  // here. The pipeline forwards the allocation and masks the retire.
   logic [TrkPerBank-1:0] rdcurr_vec;
   logic [TrkPerBank-1:0] rdcurr_match;
+  logic                  rdcurr_any;
+  trk_idx_t              rdcurr_match_idx;
   logic                  rdcurr_hit_q;
+  trk_idx_t              rdcurr_idx_q;
 
   for (genvar i = 0; i < TrkPerBank; i++) begin : g_rdcurr
     assign rdcurr_vec[i]   = live_vec[i] && !rec_q[i].has_way && (rec_q[i].opcode == D2hRdCurr);
     assign rdcurr_match[i] = rdcurr_vec[i] && (rec_q[i].addr == rdcurr_addr_i);
   end
 
+  hwd_trk_ffs #(
+    .Width (TrkPerBank)
+  ) u_rdcurr (
+    .req_i   (rdcurr_match),
+    .valid_o (rdcurr_any),
+    .idx_o   (rdcurr_match_idx)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rdcurr_hit_q <= 1'b0;
+      rdcurr_idx_q <= '0;
     end else begin
-      rdcurr_hit_q <= |rdcurr_match;
+      rdcurr_hit_q <= rdcurr_any;
+      rdcurr_idx_q <= rdcurr_match_idx;
     end
   end
 
   assign rdcurr_hit_o = rdcurr_hit_q;
+  assign rdcurr_idx_o = rdcurr_idx_q;
 
   // ===========================================================================
   // Flush range and occupancy
@@ -498,7 +525,10 @@ module hwd_trk_slice
               (alloc_i.chained && (alloc_i.opcode != D2hRdCurr))) |-> alloc_i.has_way,
               clk_i, rst_ni)
   `HWD_ASSERT(a_trk_alloc_rdcurr, alloc_valid_i && (alloc_i.opcode == D2hRdCurr) |->
-              !alloc_i.write && (alloc_i.chained || !alloc_i.has_way), clk_i, rst_ni)
+              !alloc_i.write && (alloc_i.chained || alloc_i.rdcurr_wait || !alloc_i.has_way),
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_alloc_held, alloc_valid_i && alloc_i.rdcurr_wait |->
+              alloc_i.issue && alloc_i.has_way && !alloc_i.vb_wait, clk_i, rst_ni)
 
   // An entry released in the cycle of the T1 search is gone from the victim
   // buffer registers by then, so a waiter on it can only have been given the
@@ -521,6 +551,7 @@ module hwd_trk_slice
   `HWD_ASSERT(a_trk_park_one, park_valid_i && dpark_valid_i |-> park_i.idx != dpark_i.idx,
               clk_i, rst_ni)
   `HWD_ASSERT(a_trk_probe_one, $onehot0(probe_vec), clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_rdcurr_one, $onehot0(rdcurr_match), clk_i, rst_ni)
 
   // GO and halves counted once
   for (genvar l = 0; l < NumDataLanes; l++) begin : g_half_assert
@@ -542,15 +573,18 @@ module hwd_trk_slice
                 clk_i, rst_ni)
     `HWD_ASSERT(a_trk_tail_open, live_vec[i] && (ctl_q[i].state != TrkChained) |->
                 live_vec[ctl_q[i].tail] && !ctl_q[ctl_q[i].tail].succ_valid, clk_i, rst_ni)
-    `HWD_ASSERT(a_trk_free_clean, !live_vec[i] |-> !ctl_q[i].succ_valid && !ctl_q[i].inrange,
-                clk_i, rst_ni)
+    `HWD_ASSERT(a_trk_free_clean, !live_vec[i] |-> !ctl_q[i].succ_valid && !ctl_q[i].inrange &&
+                !ctl_q[i].rdcurr_wait, clk_i, rst_ni)
+    `HWD_ASSERT(a_trk_held_on_rdcurr, ctl_q[i].rdcurr_wait |->
+                (ctl_q[i].state == TrkVbWait) && rdcurr_vec[rec_q[i].rdcurr_idx] &&
+                (rec_q[rec_q[i].rdcurr_idx].addr == rec_q[i].addr), clk_i, rst_ni)
   end
 
   // occupancy
   `HWD_ASSERT(a_trk_live_count, 32'(live_count_q) == $countones(live_vec), clk_i, rst_ni)
   `HWD_ASSERT_KNOWN(a_trk_out_known, {free_valid_o, op_valid_o, d2h_req_valid_o, resend_valid_o,
                     fill_valid_o, rb_fill_valid_o, inrange_live_o, live_count_o, probe_hit_o,
-                    rdcurr_hit_o}, clk_i, rst_ni)
+                    rdcurr_hit_o, rdcurr_idx_o}, clk_i, rst_ni)
 
   `HWD_COVER(c_trk_chain_wake, retire_valid_i && retire_succ_valid, clk_i, rst_ni)
   `HWD_COVER(c_trk_vb_same_cycle, alloc_valid_i && alloc_i.vb_wait && alloc_released,
@@ -574,6 +608,7 @@ module hwd_trk_slice
   logic [TrkPerBank-1:0] ahead_live;
   logic [TrkPerBank-1:0] alloc_line_live;
   logic [TrkPerBank-1:0] alloc_line_rdcurr;
+  logic [TrkPerBank-1:0] issue_line_rdcurr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -601,6 +636,8 @@ module hwd_trk_slice
     assign ahead_live[i]   = live_vec[i] && ctl_q[i].succ_valid && (ctl_q[i].succ == op_o.idx);
     assign alloc_line_live[i]   = live_vec[i] && (rec_q[i].addr == alloc_i.addr);
     assign alloc_line_rdcurr[i] = rdcurr_vec[i] && (rec_q[i].addr == alloc_i.addr);
+    assign issue_line_rdcurr[i] = rdcurr_vec[i] && (trk_idx_t'(i) != issue_idx) &&
+                                  (rec_q[i].addr == rec_q[issue_idx].addr);
   end
 `endif
 
@@ -615,10 +652,16 @@ module hwd_trk_slice
   `HWD_ASSERT(a_trk_chain_order, op_fire |-> (ctl_q[op_o.idx].state != TrkChained) &&
               (ahead_live == '0), clk_i, rst_ni)
 
-  // a RdCurr tracker without a way is the only tracker of its line
-  `HWD_ASSERT(a_trk_rdcurr_alone, alloc_valid_i |-> alloc_line_rdcurr == '0, clk_i, rst_ni)
+  // RdCurr without a way ahead of the rest of its line
   `HWD_ASSERT(a_trk_rdcurr_first, alloc_valid_i && !alloc_i.chained && !alloc_i.has_way &&
               (alloc_i.opcode == D2hRdCurr) |-> alloc_line_live == '0, clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_rdcurr_held, alloc_valid_i && (alloc_line_rdcurr != '0) |->
+              alloc_i.has_way && (alloc_i.chained ||
+              (alloc_i.rdcurr_wait && alloc_line_rdcurr[alloc_i.rdcurr_idx])), clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_rdcurr_named, alloc_valid_i && alloc_i.rdcurr_wait |->
+              alloc_line_rdcurr[alloc_i.rdcurr_idx], clk_i, rst_ni)
+  `HWD_ASSERT(a_trk_rdcurr_sent_alone, issue_fire |-> issue_line_rdcurr == '0, clk_i, rst_ni)
   `HWD_COVER(c_trk_rdcurr_hit, rdcurr_hit_q, clk_i, rst_ni)
+  `HWD_COVER(c_trk_rdcurr_held, alloc_valid_i && alloc_i.rdcurr_wait, clk_i, rst_ni)
 
 endmodule
