@@ -38,8 +38,10 @@ module hwd_axi_bank_q
   // FIFO fill levels are left open where nothing uses them
   // verilator lint_off PINCONNECTEMPTY
 
-  localparam int unsigned SlotW  = $clog2(RetryDepth);
-  localparam int unsigned CountW = $clog2(RetryDepth + 1);
+  localparam int unsigned SlotW   = $clog2(RetryDepth);
+  localparam int unsigned CountW  = $clog2(RetryDepth + 1);
+  localparam int unsigned QCountW = $clog2(BankQDepth + 1);
+  localparam int unsigned QIdxW   = $clog2(BankQDepth);
 
   // ===========================================================================
   // New request queues
@@ -52,7 +54,11 @@ module hwd_axi_bank_q
   line_req_t rdq_head;
   logic      wrq_valid;
   logic      wrq_pop;
+  logic      wrq_push;
   line_req_t wrq_head;
+
+  logic [QCountW-1:0] rdq_count;
+  logic [QCountW-1:0] wrq_count;
 
   hwd_fifo #(
     .Depth (BankQDepth),
@@ -66,7 +72,7 @@ module hwd_axi_bank_q
     .pop_valid_o  (rdq_valid),
     .pop_ready_i  (rdq_pop),
     .pop_o        (rdq_head),
-    .count_o      ()
+    .count_o      (rdq_count)
   );
 
   hwd_fifo #(
@@ -81,7 +87,7 @@ module hwd_axi_bank_q
     .pop_valid_o  (wrq_valid),
     .pop_ready_i  (wrq_pop),
     .pop_o        (wrq_head),
-    .count_o      ()
+    .count_o      (wrq_count)
   );
 
   // ===========================================================================
@@ -194,10 +200,14 @@ module hwd_axi_bank_q
   line_req_t new_cand;
   logic      new_valid;
   logic      wait_match;
+  logic      rd_blocked;
+  logic      wr_blocked;
 
+  // The older of the two heads is never held, so one of them can go.
   assign rd_cand_valid = rdq_valid || rd_valid_i;
   assign rd_cand       = rdq_valid ? rdq_head : rd_i;
-  assign pick_write    = wrq_valid && (!rd_cand_valid || prefer_write_q);
+  assign pick_write    = wrq_valid &&
+                         (!rd_cand_valid || rd_blocked || (prefer_write_q && !wr_blocked));
   assign new_cand      = pick_write ? wrq_head : rd_cand;
   assign new_valid     = rd_cand_valid || wrq_valid;
 
@@ -208,6 +218,96 @@ module hwd_axi_bank_q
           (retry_q[i].req.addr == new_cand.addr)) begin
         wait_match = 1'b1;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Read and write order
+  // ===========================================================================
+
+  // The two queues are picked alternately, so each entry counts the entries
+  // of the other queue that entered before it, and a head is held while one
+  // of those is to its line. A read that enters together with a write counts
+  // as the older one, and a read taken straight from the split is younger
+  // than every queued write.
+  line_addr_t [BankQDepth-1:0]              rd_addr_q;
+  logic       [BankQDepth-1:0][QCountW-1:0] rd_older_q;
+  line_addr_t [BankQDepth-1:0]              wr_addr_q;
+  logic       [BankQDepth-1:0][QCountW-1:0] wr_older_q;
+  logic       [BankQDepth-1:0][QCountW-1:0] rd_older_d;
+  logic       [BankQDepth-1:0][QCountW-1:0] wr_older_d;
+  logic       [   QCountW-1:0]              rd_left;
+  logic       [   QCountW-1:0]              wr_left;
+  logic       [   QCountW-1:0]              rd_check;
+
+  assign rd_left  = rdq_count - QCountW'(rdq_pop);
+  assign wr_left  = wrq_count - QCountW'(wrq_pop);
+  assign rd_check = rdq_valid ? rd_older_q[0] : wrq_count;
+
+  always_comb begin
+    rd_blocked = 1'b0;
+    wr_blocked = 1'b0;
+    for (int unsigned i = 0; i < BankQDepth; i++) begin
+      if ((QCountW'(i) < rd_check) && (wr_addr_q[i] == rd_cand.addr)) begin
+        rd_blocked = 1'b1;
+      end
+      if ((QCountW'(i) < wr_older_q[0]) && (rd_addr_q[i] == wrq_head.addr)) begin
+        wr_blocked = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    rd_older_d = rd_older_q;
+    wr_older_d = wr_older_q;
+    if (rdq_pop) begin
+      rd_older_d = rd_older_q >> QCountW;
+    end
+    if (wrq_pop) begin
+      wr_older_d = wr_older_q >> QCountW;
+    end
+    for (int unsigned i = 0; i < BankQDepth; i++) begin
+      if (wrq_pop && (rd_older_d[i] != '0)) begin
+        rd_older_d[i] = rd_older_d[i] - QCountW'(1);
+      end
+      if (rdq_pop && (wr_older_d[i] != '0)) begin
+        wr_older_d[i] = wr_older_d[i] - QCountW'(1);
+      end
+    end
+    if (rdq_push) begin
+      rd_older_d[rd_left[QIdxW-1:0]] = wr_left;
+    end
+    if (wrq_push) begin
+      wr_older_d[wr_left[QIdxW-1:0]] = rd_left + QCountW'(rdq_push);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_older_q <= '0;
+      wr_older_q <= '0;
+    end else begin
+      rd_older_q <= rd_older_d;
+      wr_older_q <= wr_older_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rdq_pop) begin
+      for (int unsigned i = 0; i < BankQDepth - 1; i++) begin
+        rd_addr_q[i] <= rd_addr_q[i+1];
+      end
+    end
+    if (wrq_pop) begin
+      for (int unsigned i = 0; i < BankQDepth - 1; i++) begin
+        wr_addr_q[i] <= wr_addr_q[i+1];
+      end
+    end
+    if (rdq_push) begin
+      rd_addr_q[rd_left[QIdxW-1:0]] <= rd_i.addr;
+    end
+    if (wrq_push) begin
+      wr_addr_q[wr_left[QIdxW-1:0]] <= wr_i.addr;
     end
   end
 
@@ -257,6 +357,7 @@ module hwd_axi_bank_q
   assign rdq_pop     = new_taken && !pick_write && rdq_valid;
   // a read taken straight from the split needs an empty queue, so room in
   // the queue is the whole ready and the bank grant stays off this path
+  assign wrq_push    = wr_valid_i && wr_ready_o;
   assign rdq_push    = rd_valid_i && !(new_taken && !pick_write && !rdq_valid) && rdq_push_ready;
   assign rd_ready_o  = rdq_push_ready;
 
@@ -447,5 +548,13 @@ module hwd_axi_bank_q
               accept |-> (flight_count_q < CountW'(RetryDepth)) || ack_valid_i, clk_i, rst_ni)
   `HWD_ASSERT(a_load_when_free, load |-> out_free, clk_i, rst_ni)
   `HWD_ASSERT(a_rd_push_ready, rdq_push |-> rdq_push_ready, clk_i, rst_ni)
+  `HWD_ASSERT(a_order_rd_head, rdq_valid |-> (rd_addr_q[0] == rdq_head.addr) &&
+              (rd_older_q[0] <= wrq_count), clk_i, rst_ni)
+  `HWD_ASSERT(a_order_wr_head, wrq_valid |-> (wr_addr_q[0] == wrq_head.addr) &&
+              (wr_older_q[0] <= rdq_count), clk_i, rst_ni)
+  `HWD_ASSERT(a_order_pick_free, new_valid |-> !(pick_write ? wr_blocked : rd_blocked),
+              clk_i, rst_ni)
+  `HWD_COVER(c_order_rd_held, wrq_valid && rd_cand_valid && rd_blocked, clk_i, rst_ni)
+  `HWD_COVER(c_order_wr_held, wrq_valid && rd_cand_valid && wr_blocked, clk_i, rst_ni)
 
 endmodule
