@@ -22,6 +22,8 @@ module hwd_trk_slice_chk
   input logic                                   alloc_chained_i,
   input trk_idx_t                               alloc_head_i,
   input logic                                   alloc_vb_wait_i,
+  input logic                                   alloc_rdcurr_wait_i,
+  input trk_idx_t                               alloc_rdcurr_idx_i,
   input logic                                   op_ready_i,
   input logic                                   replay_valid_i,
   input trk_idx_t                               replay_idx_i,
@@ -84,7 +86,9 @@ module hwd_trk_slice_chk
                    chained: alloc_chained_i,
                    head:    alloc_head_i,
                    vb_wait: alloc_vb_wait_i,
-                   vb_idx:  '0};
+                   vb_idx:  '0,
+                   rdcurr_wait: alloc_rdcurr_wait_i,
+                   rdcurr_idx:  alloc_rdcurr_idx_i};
 
   assign replay = '{idx:     replay_idx_i,
                     outcome: replay_outcome_i,
@@ -129,6 +133,7 @@ module hwd_trk_slice_chk
     .dpark_i             (dpark),
     .rdcurr_addr_i       ('0),
     .rdcurr_hit_o        (),
+    .rdcurr_idx_o        (),
     .retire_valid_i      (retire_valid_i),
     .retire_idx_i        (retire_idx_i),
     .d2h_req_valid_o     (),
@@ -179,6 +184,8 @@ module hwd_trk_slice_chk
   logic       [TrkPerBank-1:0] live;
   logic       [TrkPerBank-1:0] holds_way;
   logic       [TrkPerBank-1:0] owner;
+  logic       [TrkPerBank-1:0] rdcurr;
+  logic       [TrkPerBank-1:0] held;
   line_addr_t [TrkPerBank-1:0] addr;
 
   always_comb begin
@@ -189,6 +196,8 @@ module hwd_trk_slice_chk
       holds_way[i] = live[i] && u_dut.rec_q[i].has_way;
       owner[i]     = live[i] && u_dut.ctl_q[i].got_go &&
                      trk_installs(u_dut.rec_q[i].has_way, u_dut.rec_q[i].opcode);
+      rdcurr[i]    = live[i] && !u_dut.rec_q[i].has_way && (u_dut.rec_q[i].opcode == D2hRdCurr);
+      held[i]      = u_dut.ctl_q[i].rdcurr_wait;
     end
   end
 
@@ -209,13 +218,23 @@ module hwd_trk_slice_chk
   end
 
   logic line_busy;
+  logic line_live;
+  logic line_rdcurr;
   logic head_ok;
 
   always_comb begin
-    line_busy = 1'b0;
+    line_busy   = 1'b0;
+    line_live   = 1'b0;
+    line_rdcurr = 1'b0;
     for (int i = 0; i < TrkPerBank; i++) begin
       if (holds_way[i] && (addr[i] == alloc_addr)) begin
         line_busy = 1'b1;
+      end
+      if (live[i] && (addr[i] == alloc_addr)) begin
+        line_live = 1'b1;
+      end
+      if (rdcurr[i] && (addr[i] == alloc_addr)) begin
+        line_rdcurr = 1'b1;
       end
     end
     head_ok = holds_way[alloc_head_i] && (state[alloc_head_i] != TrkChained) &&
@@ -240,15 +259,25 @@ module hwd_trk_slice_chk
               (alloc_has_way_i && (alloc_opcode_i inside {D2hRdOwn, D2hRdOwnNoData})));
       assume (!(alloc_valid_i && (alloc_opcode_i == D2hRdOwnNoData)) || alloc_write_i);
       assume (!(alloc_valid_i && alloc_chained_i) || alloc_has_way_i);
+
+      // A RdCurr without a way goes only to a line without trackers. The
+      // first request after it holds a way and waits for it, and the rest
+      // chain behind that one.
       assume (!(alloc_valid_i && (alloc_opcode_i == D2hRdCurr) && !alloc_chained_i) ||
-              !alloc_has_way_i);
+              (alloc_has_way_i == alloc_rdcurr_wait_i));
+      assume (!(alloc_valid_i && !alloc_has_way_i) || !line_live);
+      assume (!alloc_valid_i || (alloc_rdcurr_wait_i == (line_rdcurr && !line_busy)));
+      assume (!(alloc_valid_i && alloc_rdcurr_wait_i) ||
+              (alloc_has_way_i && !alloc_vb_wait_i && rdcurr[alloc_rdcurr_idx_i] &&
+               (addr[alloc_rdcurr_idx_i] == alloc_addr)));
 
       // results name a tracker with its op past the arbiter
       assume (!retire_valid_i ||
               ((state[retire_idx_i] == TrkComplete) &&
                (!op_replay_q[retire_idx_i] || !u_dut.rec_q[retire_idx_i].write)));
       assume (!replay_valid_i ||
-              ((state[replay_idx_i] == TrkComplete) && op_replay_q[replay_idx_i]));
+              ((state[replay_idx_i] == TrkComplete) && op_replay_q[replay_idx_i] &&
+               holds_way[replay_idx_i]));
       assume (!(replay_valid_i && (replay_outcome_i == ReplayOwned)) ||
               u_dut.rec_q[replay_idx_i].write);
 
@@ -455,11 +484,34 @@ module hwd_trk_slice_chk
     end
   end
 
+  // Every other tracker of a line with a RdCurr without a way is chained or
+  // held for that RdCurr.
+  logic held_match;
+
+  always_comb begin
+    held_match = 1'b1;
+    for (int i = 0; i < TrkPerBank; i++) begin
+      if (held[i] && ((state[i] != TrkVbWait) || !holds_way[i] ||
+                      !rdcurr[u_dut.rec_q[i].rdcurr_idx] ||
+                      (addr[u_dut.rec_q[i].rdcurr_idx] != addr[i]))) begin
+        held_match = 1'b0;
+      end
+      for (int j = 0; j < TrkPerBank; j++) begin
+        if (rdcurr[i] && live[j] && (i != j) && (addr[j] == addr[i]) &&
+            !(holds_way[j] && ((state[j] == TrkChained) ||
+                               (held[j] && (u_dut.rec_q[j].rdcurr_idx == trk_idx_t'(i)))))) begin
+          held_match = 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       assert (ops_match);
       assert (kinds_match);
       assert (chains_match);
+      assert (held_match);
     end
   end
 
@@ -469,11 +521,18 @@ module hwd_trk_slice_chk
 
   logic owners_apart;
   logic order_kept;
+  logic rdcurr_alone;
 
   always_comb begin
     owners_apart = 1'b1;
     order_kept   = 1'b1;
+    rdcurr_alone = 1'b1;
     for (int i = 0; i < TrkPerBank; i++) begin
+      // no request of a line is sent while its RdCurr without a way is live
+      if (u_dut.issue_fire && rdcurr[i] && (u_dut.issue_idx != trk_idx_t'(i)) &&
+          (addr[i] == addr[u_dut.issue_idx])) begin
+        rdcurr_alone = 1'b0;
+      end
       for (int j = i + 1; j < TrkPerBank; j++) begin
         if (owner[i] && owner[j] && (addr[i] == addr[j])) begin
           owners_apart = 1'b0;
@@ -502,6 +561,7 @@ module hwd_trk_slice_chk
       if (Chain) begin
         assert (owners_apart);
         assert (order_kept);
+        assert (rdcurr_alone);
       end
     end
   end
