@@ -49,6 +49,7 @@ module hwd_trk_slice_tb;
   trk_park_t                                         dpark;
   line_addr_t                                        rdcurr_addr;
   logic                                              rdcurr_hit;
+  trk_idx_t                                          rdcurr_idx;
   logic                                              retire_valid;
   trk_idx_t                                          retire_idx;
   logic                                              req_valid;
@@ -105,6 +106,7 @@ module hwd_trk_slice_tb;
       .dpark_i             (dpark),
       .rdcurr_addr_i       (rdcurr_addr),
       .rdcurr_hit_o        (rdcurr_hit),
+      .rdcurr_idx_o        (rdcurr_idx),
       .retire_valid_i      (retire_valid),
       .retire_idx_i        (retire_idx),
       .d2h_req_valid_o     (req_valid),
@@ -149,6 +151,7 @@ module hwd_trk_slice_tb;
     trk_alloc_t  a;
     d2h_req_op_e opcode;
     bit          vb_waiting;
+    bit          rdcurr_waiting;
     bit          chain_waiting;
     bit          may_issue;
     bit          issued;
@@ -275,6 +278,7 @@ module hwd_trk_slice_tb;
   bit                         rdcurr_override;
   line_addr_t                 rdcurr_next;
   bit                         rdcurr_expect_q;
+  trk_idx_t                   rdcurr_expect_idx_q;
   int                         rdcurr_hits;
   trk_idx_t                   query_next;
 
@@ -356,7 +360,7 @@ module hwd_trk_slice_tb;
   // every expected half is in the macro, or with the port for RdCurr
   function automatic bit halves_done(int i);
     if (halves_expected(model[i].opcode) == 0) return 1'b1;
-    if (model[i].a.has_way) return &model[i].written;
+    if (installs(i)) return &model[i].written;
     return &model[i].rb_taken;
   endfunction
 
@@ -1024,15 +1028,23 @@ module hwd_trk_slice_tb;
   // The lookup is registered, so it answers for the line and the table of
   // the previous cycle.
   function automatic void check_rdcurr();
-    bit expect_hit = 1'b0;
+    bit       expect_hit = 1'b0;
+    trk_idx_t expect_idx = '0;
     if (rdcurr_hit !== rdcurr_expect_q)
       fail($sformatf("RdCurr lookup gave %0d, expected %0d", rdcurr_hit, rdcurr_expect_q));
+    else if (rdcurr_expect_q && rdcurr_idx !== rdcurr_expect_idx_q)
+      fail($sformatf("RdCurr lookup named tracker %0d, expected %0d", rdcurr_idx,
+                     rdcurr_expect_idx_q));
     if (rdcurr_expect_q) rdcurr_hits++;
     for (int i = 0; i < TrkPerBank; i++)
     if (model[i].live && !model[i].a.has_way && model[i].opcode == D2hRdCurr &&
-        model[i].a.addr == rdcurr_addr)
+        model[i].a.addr == rdcurr_addr) begin
+      if (expect_hit) fail($sformatf("two RdCurr trackers without a way on line %0h", rdcurr_addr));
       expect_hit = 1'b1;
-    rdcurr_expect_q = expect_hit;
+      expect_idx = trk_idx_t'(i);
+    end
+    rdcurr_expect_q     = expect_hit;
+    rdcurr_expect_idx_q = expect_idx;
   endfunction
 
   function automatic void check_probe();
@@ -1083,8 +1095,9 @@ module hwd_trk_slice_tb;
       m.a             = a;
       m.opcode        = a.opcode;
       m.vb_waiting    = a.vb_wait && !(fire_release && fire_release_v == a.vb_idx);
+      m.rdcurr_waiting = a.rdcurr_wait;
       m.chain_waiting = a.chained;
-      m.may_issue     = a.issue && !a.chained && !m.vb_waiting;
+      m.may_issue     = a.issue && !a.chained && !m.vb_waiting && !m.rdcurr_waiting;
       m.issued        = 0;
       m.got_go        = 0;
       m.go_err        = 0;
@@ -1116,7 +1129,8 @@ module hwd_trk_slice_tb;
         if (model[i].live && model[i].vb_waiting && model[i].a.vb_idx == fire_release_v &&
             !(fire_alloc && fire_alloc_v.idx == i)) begin
           model[i].vb_waiting = 1'b0;
-          model[i].may_issue  = model[i].a.issue && !model[i].chain_waiting;
+          model[i].may_issue  = model[i].a.issue && !model[i].chain_waiting &&
+                                !model[i].rdcurr_waiting;
         end
       end
     end
@@ -1293,6 +1307,13 @@ module hwd_trk_slice_tb;
         model[s].chain_waiting = 1'b0;
         model[s].woken         = 1'b1;
       end
+      // a head held for this RdCurr may send now
+      for (int k = 0; k < TrkPerBank; k++) begin
+        if (model[k].live && model[k].rdcurr_waiting && model[k].a.rdcurr_idx == trk_idx_t'(i)) begin
+          model[k].rdcurr_waiting = 1'b0;
+          model[k].may_issue      = model[k].a.issue && !model[k].vb_waiting;
+        end
+      end
       model[i].live = 1'b0;
       if (model[i].commit_line >= 0 && commit_owner[model[i].commit_line] == i)
         commit_owner[model[i].commit_line] = -1;
@@ -1416,7 +1437,8 @@ module hwd_trk_slice_tb;
   task automatic do_alloc(input d2h_req_op_e opcode, input bit write, input bit has_way,
                           input bit chained, input int head, input bit vb_wait, input int vb_idx,
                           input line_addr_t addr, input int port, input int buf_idx, output int idx,
-                          input bit with_release = 0);
+                          input bit with_release = 0, input bit rdcurr_wait = 0,
+                          input int rdcurr_idx = 0);
     int n = 0;
     alloc_next         = '0;
     alloc_next.opcode  = opcode;
@@ -1432,6 +1454,8 @@ module hwd_trk_slice_tb;
     alloc_next.head    = trk_idx_t'(head < 0 ? 0 : head);
     alloc_next.vb_wait = vb_wait;
     alloc_next.vb_idx  = vic_idx_t'(vb_idx);
+    alloc_next.rdcurr_wait = rdcurr_wait;
+    alloc_next.rdcurr_idx  = trk_idx_t'(rdcurr_idx);
     alloc_req          = 1'b1;
     release_with_alloc = with_release;
     while (alloc_req) begin
@@ -2857,12 +2881,14 @@ module hwd_trk_slice_tb;
     if (probe_hits == 0) fail("no probe hit was checked");
   endtask
 
-  task automatic expect_rdcurr(line_addr_t addr, bit hit, string what);
+  task automatic expect_rdcurr(line_addr_t addr, bit hit, string what, int idx = -1);
     rdcurr_override = 1'b1;
     rdcurr_next     = addr;
     tick(2);
     if (rdcurr_hit !== hit)
       fail($sformatf("RdCurr lookup %s gave %0d, expected %0d", what, rdcurr_hit, hit));
+    else if (hit && idx >= 0 && rdcurr_idx !== trk_idx_t'(idx))
+      fail($sformatf("RdCurr lookup %s named tracker %0d, expected %0d", what, rdcurr_idx, idx));
   endtask
 
   // RdCurr trackers without a way are found by line from allocation to retire
@@ -2908,6 +2934,62 @@ module hwd_trk_slice_tb;
     send_half(w, 1);
     wait_free(v);
     expect_rdcurr(la + 4, 0, "of a retired RdCurr");
+    rdcurr_override = 1'b0;
+    wait_quiet();
+    if (rdcurr_hits == hits) fail("no RdCurr lookup hit was checked");
+  endtask
+
+  // heads held behind a RdCurr without a way send after its retire
+  task automatic test_rdcurr_held();
+    int         c;
+    int         h;
+    int         s;
+    int         hits = rdcurr_hits;
+    line_addr_t la = pick_addr(150);
+
+    // allocating head and a chained write behind it
+    do_alloc(D2hRdCurr, 0, 0, 0, -1, 0, 0, la, 0, 40, c);
+    do_alloc(D2hRdShared, 0, 1, 0, -1, 0, 0, la, 1, 41, h, 0, 1, c);
+    do_alloc(D2hRdOwn, 1, 1, 1, h, 0, 0, la, 2, 42, s);
+    expect_rdcurr(la, 1, "of a RdCurr with a held head", c);
+    wait_issued(c);
+    check_not_issued(h, 60);
+    if (model[h].issued || model[s].issued) fail("a tracker of the line sent beside its RdCurr");
+    send_half(c, 1);
+    send_half(c, 0);
+    wait_free(c);
+    expect_rdcurr(la, 0, "of a retired RdCurr");
+    wait_issued(h);
+    if (model[s].issued) fail("chained write sent ahead of its head");
+    send_go(h, MesiS);
+    send_half(h, 0);
+    send_half(h, 1);
+    wait_free(h);
+    wait_issued(s);
+    send_go(s, MesiM);
+    send_half(s, 0);
+    send_half(s, 1);
+    wait_free(s);
+
+    // A RdCurr head with a way, behind a RdCurr that waits for a victim
+    // entry. Only the first one is woken by the release.
+    do_alloc(D2hRdCurr, 0, 0, 0, -1, 1, 4, la + 4, 0, 43, c);
+    do_alloc(D2hRdCurr, 0, 1, 0, -1, 0, 4, la + 4, 1, 44, h, 0, 1, c);
+    expect_rdcurr(la + 4, 1, "of a RdCurr waiting for its victim entry", c);
+    check_not_issued(c, 20);
+    release_req  = 1'b1;
+    release_next = 4'd4;
+    wait_issued(c);
+    check_not_issued(h, 40);
+    if (model[h].issued) fail("held RdCurr head woken by a victim release");
+    send_half(c, 0);
+    send_half(c, 1);
+    wait_free(c);
+    wait_issued(h);
+    if (model[h].issued && model[h].opcode != D2hRdCurr) fail("held RdCurr head sent another opcode");
+    send_half(h, 1);
+    send_half(h, 0);
+    wait_free(h);
     rdcurr_override = 1'b0;
     wait_quiet();
     if (rdcurr_hits == hits) fail("no RdCurr lookup hit was checked");
@@ -3219,6 +3301,7 @@ module hwd_trk_slice_tb;
       "write_go_i":   test_write_go_i();
       "park_direct":  test_park_direct();
       "rdcurr_lookup": test_rdcurr_lookup();
+      "rdcurr_held":  test_rdcurr_held();
       "inrange":      test_inrange();
       "rate":         test_rate();
       "reset":        test_reset();
