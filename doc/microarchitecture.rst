@@ -157,6 +157,8 @@ It has exactly these forwards into T1:
   op
 * every victim allocated at T2 but not yet visible in the victim buffer, by
   address, to the victim search
+* every RdCurr tracker without a way allocated at T2, by line, to a port
+  request in T1 (see the section on non-allocating reads)
 
 When T2 refuses a port request, younger requests of the same port to the
 same line in A or T1 are refused too, so they reach the retry list behind it
@@ -192,10 +194,12 @@ is live is decided as a miss that takes a way, whatever its cache
 attribute. It writes the tag in state I, marks the way busy with its own
 tracker as the head of the line's chain, and may evict a victim like any
 other miss. Its tracker is held, as a tracker behind a victim entry is,
-until the RdCurr tracker retires, and only then sends its request. A
-non-allocating read decided this way sends RdCurr and installs nothing, so
-its way is left I at completion, as for a chained RdCurr. Every later
-request to the line finds it busy and joins the chain.
+until the RdCurr tracker retires, and only then sends its request. It
+waits in ``TrkVbWait`` with its ``rdcurr_wait`` flag set, and the retire of
+the tracker named by its ``rdcurr_idx`` releases it instead of a victim
+release. A non-allocating read decided this way sends RdCurr and installs
+nothing, so its way is left I at completion, as for a chained RdCurr. Every
+later request to the line finds it busy and joins the chain.
 
 The host therefore answers the RdCurr before any other device request of
 the line is sent, and the line stays out of the cache until then. It is
@@ -210,13 +214,14 @@ tracker without a way and registers the hit and the tracker index for T2
 (``rdcurr_hit``, ``rdcurr_idx``). At most one such tracker is live for a
 line, because a later request finds the line busy. The compare runs from
 registers to a register and is separate from the snoop presentation
-compare. A retire of that index at T2 in the T1 or T2 cycle of the op
-clears the hit, and the held tracker counts a retire in its allocation
-cycle, as for victim releases. A RdCurr tracker allocated at T2 shows in
-the slice from the next cycle, so the same-line op in T1 in that cycle takes
-the hit and the index from the allocation itself (a forward of the T2 line
-and the free index). An op in A in that cycle reaches T1 when the slice
-already holds the tracker.
+compare. A tracker that retires at T2 in the T1 cycle of the op is still
+live for the compare, so the pipeline registers the retire and clears the
+hit at T2 when the index matches. No retire can fall in the T2 cycle of the
+op, which is also its allocation cycle, because T2 holds the op itself. A
+RdCurr tracker allocated at T2 shows in the slice from the next cycle, so
+the same-line op in T1 in that cycle takes the hit and the index from the
+allocation itself (a forward of the T2 line and the free index). An op in A
+in that cycle reaches T1 when the slice already holds the tracker.
 
 An op that finds both a live RdCurr tracker and a victim entry of its line
 waits only for the RdCurr tracker, which waits for the entry itself. A
@@ -623,6 +628,15 @@ A port holds a request back while an older request of the port to the same
 line is in its output register or waits for its ack, so the requests of one
 port to one line reach T2 in the order the port issued them, across IDs and
 across reads and writes.
+
+The order of a bank is the order in which lines enter its queue. The read
+and write queues are picked alternately, so each queued line counts the
+lines of the other queue that entered before it, and a queue head is held
+while one of those is to its line. A read and a write that enter in the
+same cycle count the read as older, and a read taken straight from the
+split is younger than every queued write. The older of the two heads is
+never held. A line that waits in a bank wait list has not yet been issued
+and is ordered from the cycle it enters the queue.
 
 Inside the port each bank has a queue of four reads and four writes in front
 of its retry list. A line whose bank queue is full is linked into a wait list
