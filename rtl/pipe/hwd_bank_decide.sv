@@ -311,24 +311,27 @@ module hwd_bank_decide
             refuse    = 1'b1;
             vb_want_o = 1'b1;
           end else begin
-            // Miss takes the victim way. Behind a RdCurr without a way it
-            // heads the line's chain and waits for that tracker alone, which
-            // itself waits for any victim entry of the line.
+            // miss takes the victim way
             trk_alloc_valid_o      = 1'b1;
             trk_alloc_o.issue      = 1'b1;
             trk_alloc_o.has_way    = 1'b1;
             trk_alloc_o.way        = vic_way;
             trk_alloc_o.vb_wait    = view_i.vb.hit && !rdcurr_hit_i;
-            trk_alloc_o.rdcurr_wait = rdcurr_hit_i;
-            trk_alloc_o.rdcurr_idx  = rdcurr_idx_i;
-            if (!t2_op_i.alloc) begin
-              trk_alloc_o.opcode = D2hRdCurr;
-            end
             t2_tag_o.valid         = 1'b1;
             t2_tag_o.way           = vic_way;
             row.ways[vic_way]      = '{ptr: trk_free_idx_i, busy: 1'b1, mesi: MesiI};
             row.plru               = plru_touch(row.plru, vic_way);
             row_we                 = 1'b1;
+
+            // Behind a RdCurr without a way the miss heads the chain and waits
+            // for that tracker alone, which itself waits for any victim entry
+            // of the line.
+            trk_alloc_o.rdcurr_wait = rdcurr_hit_i;
+            trk_alloc_o.rdcurr_idx  = rdcurr_idx_i;
+            if (!t2_op_i.alloc) begin
+              trk_alloc_o.opcode = D2hRdCurr;
+            end
+
             if (vic_dirty) begin
               vb_alloc_valid_o = 1'b1;
               data_op_valid    = 1'b1;

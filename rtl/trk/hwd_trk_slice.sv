@@ -278,15 +278,15 @@ module hwd_trk_slice
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < TrkPerBank; i++) begin
       if (alloc_valid_i && (alloc_i.idx == trk_idx_t'(i))) begin
-        rec_q[i].opcode  <= alloc_i.opcode;
-        rec_q[i].addr    <= alloc_i.addr;
-        rec_q[i].has_way <= alloc_i.has_way;
-        rec_q[i].way     <= alloc_i.way;
-        rec_q[i].write   <= alloc_i.write;
-        rec_q[i].full    <= alloc_i.full;
-        rec_q[i].port    <= alloc_i.port;
-        rec_q[i].buf_idx <= alloc_i.buf_idx;
-        rec_q[i].vb_idx  <= alloc_i.vb_idx;
+        rec_q[i].opcode     <= alloc_i.opcode;
+        rec_q[i].addr       <= alloc_i.addr;
+        rec_q[i].has_way    <= alloc_i.has_way;
+        rec_q[i].way        <= alloc_i.way;
+        rec_q[i].write      <= alloc_i.write;
+        rec_q[i].full       <= alloc_i.full;
+        rec_q[i].port       <= alloc_i.port;
+        rec_q[i].buf_idx    <= alloc_i.buf_idx;
+        rec_q[i].vb_idx     <= alloc_i.vb_idx;
         rec_q[i].rdcurr_idx <= alloc_i.rdcurr_idx;
       end else if (replay_valid_i && (replay_i.idx == trk_idx_t'(i))) begin
         // An owned replay completes like an ownership read that got GO-M.
