@@ -157,6 +157,8 @@ It has exactly these forwards into T1:
   op
 * every victim allocated at T2 but not yet visible in the victim buffer, by
   address, to the victim search
+* every RdCurr tracker without a way allocated at T2, by line, to a port
+  request in T1 (see the section on non-allocating reads)
 
 When T2 refuses a port request, younger requests of the same port to the
 same line in A or T1 are refused too, so they reach the retry list behind it
@@ -176,6 +178,61 @@ and snoop handshakes, the state row and tag writes and the data op. It
 passes the outcome (``t2_outcome_t``) to ``hwd_bank_answer``, which gives the
 ports their acks and landing credits at T2 and their done pulses at D2,
 sends the snoop result to the engine and raises the retry kick.
+
+Non-allocating reads
+--------------------
+
+A non-allocating read that misses an idle line takes a tracker without a
+way and sends RdCurr. It marks nothing in the state row. A non-allocating
+read that finds its line busy joins the chain like any other request, so that
+it cannot return data older than a write committed ahead of it. A RdCurr
+decided while its line sits in the victim buffer waits for the release of
+that entry.
+
+A port request that misses a line on which a RdCurr tracker without a way
+is live is decided as a miss that takes a way, whatever its cache
+attribute. It writes the tag in state I, marks the way busy with its own
+tracker as the head of the line's chain, and may evict a victim like any
+other miss. Its tracker is held, as a tracker behind a victim entry is,
+until the RdCurr tracker retires, and only then sends its request. It
+waits in ``TrkVbWait`` with its ``rdcurr_wait`` flag set, and the retire of
+the tracker named by its ``rdcurr_idx`` releases it instead of a victim
+release. A non-allocating read decided this way sends RdCurr and installs
+nothing, so its way is left I at completion, as for a chained RdCurr. Every
+later request to the line finds it busy and joins the chain.
+
+The host therefore answers the RdCurr before any other device request of
+the line is sent, and the line stays out of the cache until then. It is
+never evicted while the RdCurr is outstanding, and a younger request of the
+same port is served after the RdCurr, across IDs and across AR and AW, so it
+cannot return older data. A chain head held for a RdCurr owns nothing. A
+snoop to the line is answered from the stable state I, or from the victim
+buffer, and never waits on a RdCurr.
+
+The slice compares the T1 address with the line of every live RdCurr
+tracker without a way and registers the hit and the tracker index for T2
+(``rdcurr_hit``, ``rdcurr_idx``). At most one such tracker is live for a
+line, because a later request finds the line busy. The compare runs from
+registers to a register and is separate from the snoop presentation
+compare. A tracker that retires at T2 in the T1 cycle of the op is still
+live for the compare, so the pipeline registers the retire and clears the
+hit at T2 when the index matches. No retire can fall in the T2 cycle of the
+op, which is also its allocation cycle, because T2 holds the op itself. A
+RdCurr tracker allocated at T2 shows in the slice from the next cycle, so
+the same-line op in T1 in that cycle takes the hit and the index from the
+allocation itself (a forward of the T2 line and the free index). An op in A
+in that cycle reaches T1 when the slice already holds the tracker.
+
+An op that finds both a live RdCurr tracker and a victim entry of its line
+waits only for the RdCurr tracker, which waits for the entry itself. A
+release of the entry in the T1 or T2 cycle therefore does not let it send
+its request at once.
+
+Assertions check that a tracker allocated for a line with a live RdCurr
+tracker without a way holds a way and waits for that tracker, that no
+tracker of such a line sends its request while the RdCurr tracker is live,
+and that such a RdCurr tracker is allocated only for a line with no live
+tracker.
 
 Arrays and Macros
 =================
@@ -570,6 +627,20 @@ end of a request, and a read is returned only when its done and all its data
 are in. Lines come from the data array at D2 and halves come from the tracker
 slice, and each consumer takes only the lines addressed to it.
 
+A port holds a request back while an older request of the port to the same
+line is in its output register or waits for its ack, so the requests of one
+port to one line reach T2 in the order the port issued them, across IDs and
+across reads and writes.
+
+The order of a bank is the order in which lines enter its queue. The read
+and write queues are picked alternately, so each queued line counts the
+lines of the other queue that entered before it, and a queue head is held
+while one of those is to its line. A read and a write that enter in the
+same cycle count the read as older, and a read taken straight from the
+split is younger than every queued write. The older of the two heads is
+never held. A line that waits in a bank wait list has not yet been issued
+and is ordered from the cycle it enters the queue.
+
 Inside the port each bank has a queue of four reads and four writes in front
 of its retry list. A line whose bank queue is full is linked into a wait list
 for that bank, and the list drains into the queue in order ahead of newer
@@ -674,12 +745,11 @@ Pipeline and tracker slice
 The slice offers a free index from registers and takes an allocation at T2.
 Chained trackers join the tail of their head's chain, and trackers allocated
 behind a victim entry wait for its release (a release in the allocation cycle
-counts). A non-allocating read takes a tracker without a way. It marks nothing
-busy when its line is idle, but it joins the chain when its line is busy, so
-that it cannot return data older than a write committed ahead of it. The slice issues its D2H requests with CQID ``{bank, index}``
-through the shared arbiter and matches GO and halves by index. It offers one
-op at a time, in the order given in the section on the tracker op register.
-At T2 the pipeline
+counts). A non-allocating read that misses an idle line takes a tracker
+without a way (see the section on non-allocating reads). The slice issues its
+D2H requests with CQID ``{bank, index}`` through the shared arbiter and
+matches GO and halves by index. It offers one op at a time, in the order
+given in the section on the tracker op register. At T2 the pipeline
 installs the state, queries the slice for a successor and for a parked snoop,
 hands the pointer in the state row over or clears busy, answers the parked
 snoop and pulses retire. Snoops query the head's status (``live``,

@@ -19,6 +19,8 @@ module hwd_bank_decide
   // verilator lint_on UNUSEDSIGNAL
   input  pipe_wdata_t                  t2_wdata_i,
   input  logic                         t2_kill_i,
+  input  logic                         rdcurr_hit_i,
+  input  trk_idx_t                     rdcurr_idx_i,
   input  t2_view_t                     view_i,
 
   // outcome for the port and snoop answers
@@ -287,7 +289,7 @@ module hwd_bank_decide
             if (!t2_op_i.alloc) begin
               trk_alloc_o.opcode = D2hRdCurr;
             end
-          end else if (!t2_op_i.alloc) begin
+          end else if (!t2_op_i.alloc && !rdcurr_hit_i) begin
             // non-allocating read miss goes to the host and marks no line
             trk_alloc_valid_o      = 1'b1;
             trk_alloc_o.opcode     = D2hRdCurr;
@@ -314,12 +316,22 @@ module hwd_bank_decide
             trk_alloc_o.issue      = 1'b1;
             trk_alloc_o.has_way    = 1'b1;
             trk_alloc_o.way        = vic_way;
-            trk_alloc_o.vb_wait    = view_i.vb.hit;
+            trk_alloc_o.vb_wait    = view_i.vb.hit && !rdcurr_hit_i;
             t2_tag_o.valid         = 1'b1;
             t2_tag_o.way           = vic_way;
             row.ways[vic_way]      = '{ptr: trk_free_idx_i, busy: 1'b1, mesi: MesiI};
             row.plru               = plru_touch(row.plru, vic_way);
             row_we                 = 1'b1;
+
+            // Behind a RdCurr without a way the miss heads the chain and waits
+            // for that tracker alone, which itself waits for any victim entry
+            // of the line.
+            trk_alloc_o.rdcurr_wait = rdcurr_hit_i;
+            trk_alloc_o.rdcurr_idx  = rdcurr_idx_i;
+            if (!t2_op_i.alloc) begin
+              trk_alloc_o.opcode = D2hRdCurr;
+            end
+
             if (vic_dirty) begin
               vb_alloc_valid_o = 1'b1;
               data_op_valid    = 1'b1;
@@ -559,6 +571,15 @@ module hwd_bank_decide
               t2_valid_i && (t2_op_i.kind == OpComplete) && !t2_op_i.alloc
               |-> !t2_op_i.write && !t2_op_i.go_err, clk_i, rst_ni)
   `HWD_ASSERT(a_park_on_busy, trk_park_valid_o |-> hit_busy, clk_i, rst_ni)
+  `HWD_ASSERT(a_rdcurr_line_absent,
+              t2_valid_i && (t2_op_i.kind == OpPort) && rdcurr_hit_i |-> !hit || hit_busy,
+              clk_i, rst_ni)
+  `HWD_ASSERT(a_rdcurr_not_first,
+              trk_alloc_valid_o && rdcurr_hit_i |-> trk_alloc_o.has_way, clk_i, rst_ni)
+  `HWD_COVER(c_rdcurr_held_on_victim,
+             trk_alloc_valid_o && trk_alloc_o.rdcurr_wait && view_i.vb.hit, clk_i, rst_ni)
+  `HWD_COVER(c_rdcurr_held_evicts,
+             trk_alloc_valid_o && trk_alloc_o.rdcurr_wait && vb_alloc_valid_o, clk_i, rst_ni)
   `HWD_ASSERT(a_parked_owner,
               t2_valid_i && (t2_op_i.kind == OpComplete) && trk_status_i.parked
               |-> t2_op_i.has_way && trk_status_i.live && trk_status_i.owned, clk_i, rst_ni)
