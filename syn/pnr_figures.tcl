@@ -18,6 +18,24 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# recovery and removal at the asynchronous set and reset pins
+set async [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  foreach check {max min} name {recovery removal} {
+    set worst [find_timing_paths -path_delay $check -scenes $corner -to $async \
+      -group_path_count 1]
+    if {[llength $worst] == 0} {
+      puts $figures "reset $corner $name none"
+      continue
+    }
+    set slack [get_property $worst slack]
+    set failing [find_timing_paths -path_delay $check -scenes $corner -to $async \
+      -group_path_count 100000000 -endpoint_path_count 1 -slack_max 0.0]
+    puts $figures [format "reset %s %s worst %.1f failing %d" $corner $name $slack \
+      [llength $failing]]
+  }
+}
+
 # signal nets with two or more pins and no wire
 set block [ord::get_db_block]
 set signal 0

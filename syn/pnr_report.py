@@ -29,6 +29,11 @@ slacks = re.findall(r"^slack (\S+) (max|min) worst (\S+) total (\S+)$", figures,
 corners = sorted({corner for corner, *_ in slacks})
 if corners != ["BC", "WC"] or len(slacks) != 4:
     sys.exit("pnr_report: the figures do not give setup and hold of corners WC and BC")
+resets = re.findall(r"^reset (\S+) (recovery|removal) (?:worst (\S+) failing (\d+)|none)$",
+                    figures, re.M)
+if sorted((corner, check) for corner, check, *_ in resets) != [
+        ("BC", "recovery"), ("BC", "removal"), ("WC", "recovery"), ("WC", "removal")]:
+    sys.exit("pnr_report: the figures do not give recovery and removal of corners WC and BC")
 nets, unrouted = map(int, find(r"^nets (\d+) unrouted (\d+)$", figures, "7_figures.txt"))
 cells, macros, area, core = find(r"^cells (\d+) macros (\d+) area (\S+) core (\S+)$",
                                  figures, "7_figures.txt")
@@ -48,6 +53,15 @@ for corner, check, worst, total in slacks:
     print(f"{corner} {name}: worst slack {float(worst):.1f} ps, total negative {float(total):.1f} ps")
     if float(worst) < 0:
         failures.append(f"negative {name} slack at {corner}")
+# A unit without a timed path to a reset pin has lost its rst_ni constraint.
+for corner, check, worst, failing in resets:
+    if not worst:
+        print(f"{corner} {check}: no path")
+        failures.append(f"no {check} path at {corner}")
+        continue
+    print(f"{corner} {check}: worst slack {float(worst):.1f} ps, {failing} failing endpoints")
+    if float(worst) < 0:
+        failures.append(f"negative {check} slack at {corner}")
 
 if failures:
     print("pnr: FAIL (" + ", ".join(failures) + ")")

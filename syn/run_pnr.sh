@@ -20,6 +20,21 @@ source "$root/syn/units.sh"
 HWD_SYN_FILES=$(hwd_syn_files)
 export HWD_SYN_FILES
 
+# HWD_PNR_UNITS, when set, keeps only the units it names
+if [ -n "${HWD_PNR_UNITS:-}" ]; then
+  kept=""
+  for entry in $hwd_units; do
+    for name in $HWD_PNR_UNITS; do
+      [ "${entry%%=*}" != "$name" ] || kept="$kept $entry"
+    done
+  done
+  [ "$(echo $kept | wc -w)" -eq "$(echo $HWD_PNR_UNITS | wc -w)" ] || {
+    echo "run_pnr: HWD_PNR_UNITS names a unit that is not in the list" >&2
+    exit 1
+  }
+  hwd_units=$kept
+fi
+
 # =============================================================================
 # One unit
 # =============================================================================
