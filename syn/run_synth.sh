@@ -17,10 +17,14 @@ for tool in sta yosys python3; do
 done
 
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-libs="$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-      $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-      $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz $lib_dir/fakeram7_256x256.lib
-      $lib_dir/fakeregfile_128x64.lib $lib_dir/fakeregfile_64x64.lib"
+macro_libs="$lib_dir/fakeram7_256x256.lib $lib_dir/fakeregfile_128x64.lib $lib_dir/fakeregfile_64x64.lib"
+corner_libs() {
+  echo "$lib_dir/asap7sc7p5t_AO_RVT_$1_nldm_211120.lib.gz $lib_dir/asap7sc7p5t_INVBUF_RVT_$1_nldm_220122.lib.gz
+        $lib_dir/asap7sc7p5t_OA_RVT_$1_nldm_211120.lib.gz $lib_dir/asap7sc7p5t_SEQ_RVT_$1_nldm_220123.lib
+        $lib_dir/asap7sc7p5t_SIMPLE_RVT_$1_nldm_211120.lib.gz $macro_libs"
+}
+libs=$(corner_libs SS)
+bc_libs=$(corner_libs FF)
 export libs
 
 # shellcheck source=units.sh
@@ -119,11 +123,11 @@ else
 fi
 
 # =============================================================================
-# Slow-corner timing
+# Timing, setup at WC and hold at WC and BC
 # =============================================================================
 
 synth_done=$(date +%s)
-HWD_STA_LIBS=$libs HWD_NETLISTS=$netlists nice -n 10 sta -no_init -exit "$root/syn/sta.tcl" \
+HWD_STA_LIBS=$libs HWD_STA_BC_LIBS=$bc_libs HWD_NETLISTS=$netlists nice -n 10 sta -no_init -exit "$root/syn/sta.tcl" \
   > "$build/timing.rpt" 2>&1 || {
   tail -n 30 "$build/timing.rpt"
   echo "run_synth: timing run failed" >&2
@@ -132,19 +136,23 @@ HWD_STA_LIBS=$libs HWD_NETLISTS=$netlists nice -n 10 sta -no_init -exit "$root/s
 
 # every section must be present and the netlist must link cleanly
 fail=0
-if grep -E "^Error|unknown cell|not found|black box" "$build/timing.rpt"; then
+# Warning 1111 is left out, because the BC simple cell library splits the
+# arcs of a few XOR and half adder cells differently from the WC library.
+if grep -E "^Error|unknown cell|not found|black box" "$build/timing.rpt" | grep -v "^Warning 1111"; then
   echo "run_synth: timing run reported errors" >&2
   fail=1
 fi
 for section in cells macros units unconstrained "paths reg2reg" "paths in2reg" \
-  "paths reg2out" "paths in2out" violations "crossings reg2reg" summary; do
+  "paths reg2out" "paths in2out" "paths recovery" violations "crossings reg2reg" hold \
+  "hold paths" summary; do
   grep -qx "== $section" "$build/timing.rpt" || {
     echo "run_synth: report section '$section' is missing" >&2
     fail=1
   }
 done
 for line in "^cells " "^area " "^unbound cells  *0$" "^violating paths listed " \
-  "^crossing paths listed " "^tns max" "^wns max" "^worst slack max" "Startpoint:"; do
+  "^crossing paths listed " "^hold violations listed " "^BC  *reg2reg  *[0-9]" \
+  "^BC  *removal  *[0-9]" "^tns max" "^wns max" "^worst slack max" "^worst slack min" "Startpoint:"; do
   grep -q "$line" "$build/timing.rpt" || {
     echo "run_synth: no '$line' in the timing report" >&2
     fail=1
@@ -155,7 +163,9 @@ done
 # summary
 sed -n '/^== cells/,/^== unconstrained/p' "$build/timing.rpt" | grep -v '^== unconstrained'
 sed -n '/^== violations/,/^violating paths listed/p' "$build/timing.rpt"
-sed -n '/^== crossings/,$p' "$build/timing.rpt"
+sed -n '/^== crossings/,/^crossing paths listed/p' "$build/timing.rpt"
+sed -n '/^== hold$/,/^hold violations listed/p' "$build/timing.rpt"
+sed -n '/^== summary/,$p' "$build/timing.rpt"
 echo "== synthesis runs"
 printf "%-24s %8s %10s %s\n" run "time (s)" "peak (MB)" reused
 while read -r work design rest; do

@@ -1,9 +1,14 @@
 # =============================================================================
-# sta.tcl : slow-corner timing of the synthesized netlists
+# sta.tcl : setup and hold timing of the synthesized netlists
 # =============================================================================
 
+# Setup is checked at the slow corner WC and hold at both corners.
+define_corners WC BC
 foreach lib $::env(HWD_STA_LIBS) {
-  read_liberty $lib
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(HWD_STA_BC_LIBS) {
+  read_liberty -corner BC $lib
 }
 foreach netlist $::env(HWD_NETLISTS) {
   read_verilog $netlist
@@ -90,14 +95,15 @@ foreach unit [lsort [dict keys $unit_cells]] {
 # =============================================================================
 
 # The data pins of all_registers include the asynchronous set and reset
-# pins. Their recovery checks go to a group of their own, because the
-# synchronized reset reaches every flop through one unbuffered net before
-# placement and would hide the data paths of reg2reg.
+# pins. Their recovery and removal checks go to a group of their own, because
+# the synchronized reset reaches every flop through one unbuffered net before
+# placement and would hide the data paths of reg2reg. A unit's rst_ni is a
+# timed input, and the top's has a false path.
 set groups    {reg2reg in2reg reg2out in2out recovery}
 set reg_clock [all_registers -clock_pins]
 set reg_async [all_registers -async_pins]
 set reg_data  [delete_from_list [all_registers -data_pins] $reg_async]
-set inputs    [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+set inputs    [delete_from_list [all_inputs] [get_ports clk_i]]
 group_path -name reg2reg  -from $reg_clock -to $reg_data
 group_path -name in2reg   -from $inputs    -to $reg_data
 group_path -name reg2out  -from $reg_clock -to [all_outputs]
@@ -109,9 +115,9 @@ check_setup -verbose -unconstrained_endpoints -no_clock -loops
 
 foreach group $groups {
   puts "== paths $group"
-  report_checks -path_delay max -path_group $group -group_path_count 20 \
+  report_checks -path_delay max -scenes WC -path_group $group -group_path_count 20 \
     -format end -digits 1
-  report_checks -path_delay max -path_group $group -group_path_count 3 \
+  report_checks -path_delay max -scenes WC -path_group $group -group_path_count 3 \
     -format full -digits 1
 }
 
@@ -135,7 +141,7 @@ proc path_line {path_end group} {
 }
 
 proc violations {args} {
-  return [find_timing_paths -path_delay max -group_path_count 100000000 \
+  return [find_timing_paths -path_delay max -scenes WC -group_path_count 100000000 \
     -endpoint_path_count 1 -slack_max 0.0 -sort_by_slack {*}$args]
 }
 
@@ -183,7 +189,7 @@ puts "== crossings reg2reg"
 set instances [get_cells * -filter "is_hierarchical == 1"]
 set crossings {}
 if {[llength $instances] > 0} {
-  set crossings [find_timing_paths -path_delay max -path_group reg2reg \
+  set crossings [find_timing_paths -path_delay max -scenes WC -path_group reg2reg \
     -through [get_pins -of_objects $instances] -group_path_count 10 \
     -endpoint_path_count 1 -sort_by_slack]
 }
@@ -193,6 +199,54 @@ foreach path_end $crossings {
 puts "crossing paths listed [llength $crossings]"
 
 # =============================================================================
+# Hold
+# =============================================================================
+
+# Each group and corner gets its violating endpoints and worst slack, and up
+# to 20 violations of each corner are listed, worst first within a group. The
+# removal checks are the minimum delay paths of the recovery group.
+puts "== hold"
+puts [format "%-6s %-9s %10s %12s %14s" corner group endpoints "wns (ps)" "tns (ps)"]
+set lines {}
+foreach corner {BC WC} {
+  set listed 0
+  foreach group $groups {
+    set label $group
+    if {$group eq "recovery"} {
+      set label removal
+    }
+    # Each search frees the path ends of the one before.
+    set worst [find_timing_paths -path_delay min -scenes $corner -path_group $group \
+      -group_path_count 1]
+    if {[llength $worst] == 0} {
+      puts [format "%-6s %-9s %10s %12s %14s" $corner $label - none -]
+      continue
+    }
+    set wns [get_property $worst slack]
+    set ends [find_timing_paths -path_delay min -scenes $corner -path_group $group \
+      -group_path_count 100000000 -endpoint_path_count 1 -slack_max 0.0 -sort_by_slack]
+    set tns 0.0
+    foreach path_end $ends {
+      set tns [expr {$tns + [get_property $path_end slack]}]
+      if {$listed < 20} {
+        lappend lines "$corner [path_line $path_end $label]"
+        incr listed
+      }
+    }
+    puts [format "%-6s %-9s %10d %12.1f %14.1f" $corner $label [llength $ends] $wns $tns]
+  }
+}
+puts "hold violations listed [llength $lines]"
+foreach line $lines {
+  puts $line
+}
+
+puts "== hold paths"
+foreach group $groups {
+  report_checks -path_delay min -scenes BC -path_group $group -format full -digits 1
+}
+
+# =============================================================================
 # Summary
 # =============================================================================
 
@@ -200,3 +254,4 @@ puts "== summary"
 report_tns -digits 1
 report_wns -digits 1
 report_worst_slack -max -digits 1
+report_worst_slack -min -digits 1
