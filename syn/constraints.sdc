@@ -18,9 +18,9 @@ set out_max [expr {$clk_period - $in_max}]
 # A unit's own part of a path from an input to an output
 set feedthrough_max [expr {$clk_period * 0.25}]
 
-# Clock tree insertion of a unit layout at the BC corner, the launch and
-# capture time of every neighbour.
-set clk_insertion 45
+# Every port delay is taken from the clock at one register of the unit (see
+# Ports), which stands for the neighbour's own flop on the same tree. The
+# minimum delays are therefore bare flop figures without a clock insertion.
 # Smallest clock to output of DFFHQNx1 in the BC liberty (5 ps clock slew,
 # 0.72 fF load), the earliest a neighbour's flop changes its output.
 set clk_to_q_min  32
@@ -28,8 +28,11 @@ set clk_to_q_min  32
 # long a neighbour's flop needs its input after its clock.
 set flop_hold     15
 
-set in_min  [expr {$clk_insertion + $clk_to_q_min}]
-set out_min [expr {-($clk_insertion + $flop_hold)}]
+# The BC figures serve both corners, because a port delay cannot be set per
+# corner. At WC the hold grows to about 29 ps, but the clock to output grows
+# from 32 to at least 69 ps, so the receiving unit's own check covers it.
+set in_min  $clk_to_q_min
+set out_min [expr {-$flop_hold}]
 
 # =============================================================================
 # Clock
@@ -41,11 +44,6 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # Its uncertainty therefore covers only on-chip variation.
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold  10 [get_clocks clk]
-
-# The port budget assumes every flop clocked clk_insertion after the clock
-# edge, so the same delay stands in for the tree until it is built. A
-# propagated clock ignores it.
-set_clock_latency $clk_insertion [get_clocks clk]
 
 # =============================================================================
 # Ports
@@ -61,17 +59,29 @@ if {[current_design] eq "hwd_dcoh"} {
   set data_in [delete_from_list $data_in [get_ports rst_ni]]
 }
 
-# The port delays already include the neighbour's clock insertion. The SDC
-# that the flow writes after each step drops the option, which no longer
-# matters once the clock is propagated.
-set_input_delay  -clock clk -network_latency_included -max $in_max  $data_in
-set_input_delay  -clock clk -network_latency_included -min $in_min  $data_in
-set_output_delay -clock clk -network_latency_included -max $out_max [all_outputs]
-set_output_delay -clock clk -network_latency_included -min $out_min [all_outputs]
+# A neighbour on the same clock tree sees about the same insertion as this
+# unit at every corner, so the port delays are taken from the clock arrival
+# at the register clock pin that sorts first by name. Before the tree is
+# built that arrival is the ideal edge, and afterwards it follows the tree
+# of each corner without an estimate.
+set clock_pins {}
+foreach pin [all_registers -clock_pins] {
+  lappend clock_pins [list [get_full_name $pin] $pin]
+}
+set reference_pin [lindex [lsort -index 0 $clock_pins] 0 1]
+
+set_input_delay  -clock clk -reference_pin $reference_pin -max $in_max  $data_in
+set_input_delay  -clock clk -reference_pin $reference_pin -min $in_min  $data_in
+set_output_delay -clock clk -reference_pin $reference_pin -max $out_max [all_outputs]
+set_output_delay -clock clk -reference_pin $reference_pin -min $out_min [all_outputs]
 
 # A path from an input to an output leaves no room in the budget above,
 # because it joins two other units' paths. Its own part is held to
 # feedthrough_max, and make synth times the whole path across the units. The
-# port delays still count, so the limit is set one cycle above.
+# port delays still count, so the limit is set one cycle above. OpenSTA adds
+# the clock arrival at the reference pin to the start of such a path but not
+# to its end, so once the tree is built the own part is held to that much
+# less. The limit is left tight, because an estimate of the insertion would
+# bring back the fixed figure that the reference pin replaces.
 set_max_delay [expr {$clk_period + $feedthrough_max}] -ignore_clock_latency \
   -from $data_in -to [all_outputs]
