@@ -75,13 +75,27 @@ set_input_delay  -clock clk -reference_pin $reference_pin -min $in_min  $data_in
 set_output_delay -clock clk -reference_pin $reference_pin -max $out_max [all_outputs]
 set_output_delay -clock clk -reference_pin $reference_pin -min $out_min [all_outputs]
 
+# =============================================================================
+# Feedthrough
+# =============================================================================
+
 # A path from an input to an output leaves no room in the budget above,
 # because it joins two other units' paths. Its own part is held to
 # feedthrough_max, and make synth times the whole path across the units. The
-# port delays still count, so the limit is set one cycle above. OpenSTA adds
-# the clock arrival at the reference pin to the start of such a path but not
-# to its end, so once the tree is built the own part is held to that much
-# less. The limit is left tight, because an estimate of the insertion would
-# bring back the fixed figure that the reference pin replaces.
-set_max_delay [expr {$clk_period + $feedthrough_max}] -ignore_clock_latency \
-  -from $data_in -to [all_outputs]
+# limit is timed on a virtual clock with the same maximum port delays,
+# because OpenSTA counts the reference pin arrival at the start of a path
+# delay from an input but not at its end. The port delays still count, so
+# the limit is set one cycle above.
+create_clock -name feedthrough -period $clk_period
+set_input_delay  -clock feedthrough -add_delay -max $in_max  $data_in
+set_output_delay -clock feedthrough -add_delay -max $out_max [all_outputs]
+set_max_delay [expr {$clk_period + $feedthrough_max}] \
+  -from [get_clocks feedthrough] -to [get_clocks feedthrough]
+
+# The virtual clock times nothing but that limit, so its crossings with clk
+# are false paths. The same paths on clk get a second cycle for setup, which
+# leaves them to the limit above, and keep their hold on the launch edge.
+set_false_path -from [get_clocks feedthrough] -to [get_clocks clk]
+set_false_path -from [get_clocks clk] -to [get_clocks feedthrough]
+set_multicycle_path -setup 2 -from $data_in -to [all_outputs]
+set_multicycle_path -hold  1 -from $data_in -to [all_outputs]
