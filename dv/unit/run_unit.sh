@@ -15,7 +15,7 @@ TEST_TIMEOUT=${HWD_TEST_TIMEOUT:-300}
 BUILD_TIMEOUT=${HWD_BUILD_TIMEOUT:-1800}
 
 # A test is named alone or as name:seed, and runs on seed 1 by default.
-TRK_TESTS="orders interleave full errors chain chain_rdcurr vb_wait park resend resend16 own_read park_status write_go_i park_direct inrange rate fair reset resend_raise op_displace displace_bound random:1 random:2 random:3"
+TRK_TESTS="orders interleave full errors chain chain_rdcurr vb_wait park resend resend16 own_read park_status write_go_i park_direct inrange rate fair reset resend_raise op_displace displace_bound random:1 random:2 random:3 rdcurr_lookup rdcurr_held"
 SNP_TESTS="basic order slots sdb sdb_slot park8 park_answer victim dup dup_hold backlog rate reset random:1 random:2 random:3"
 DATA_TESTS="drain_one drain_two drain_next host_only storm random:1 random:2"
 
