@@ -52,6 +52,14 @@ priority over device requests and the review showed that the turn breaks
 the 40-cycle bound of a full snoop queue. Rows Q15 and Q16 apply to the
 current design as well.
 
+The ordering of a non-allocating read against later requests of its line
+was reviewed twice in the same way, from the requirements and the changed
+plan only, before its RTL was taken. The first plan refused every port
+request to a line with a live RdCurr tracker without a way. Its findings are
+rows S1 to S5, and the refusal was dropped for a chain head that takes a way
+and waits for the RdCurr tracker. The second review, of that plan, gave rows
+S6 to S9.
+
 2. Findings
 ===========
 
@@ -685,6 +693,72 @@ unless named as unit tests, and models are those of ``make model``.
      - Missed bound
      - Change not taken.
      - none (review of the change)
+   * - S1
+     - A port polls a line with non-allocating reads on two IDs while
+       another port writes the line once. Every retire kicks both retry
+       lists, and when the round robin reaches the polling port first its
+       next RdCurr is allocated ahead of the write, so the write is refused
+       again on every round.
+     - Hang
+     - The refusal was dropped. A request that meets a live RdCurr tracker
+       takes a way and waits for it, and later requests chain behind it.
+     - ``order_rdcurr_poll_write``
+   * - S2
+     - Four reads of a port to the line of a live RdCurr fill its retry
+       list for the bank, so a hit of that port to another line of the bank
+       waits a host round trip.
+     - Missed bound
+     - As S1. No request is refused for a RdCurr.
+     - ``order_rdcurr_hit_behind``
+   * - S3
+     - A RdCurr tracker that retires at T2 while a same-line op is in T1 is
+       still seen by that op, which is refused after the retire kick.
+     - Hang
+     - A retire of the matching index in the T1 or T2 cycle clears the hit,
+       and the held tracker counts a retire in its allocation cycle.
+     - unit test ``rdcurr_hold``
+   * - S4
+     - A new same-line request of a port could pass an older one waiting
+       in its retry list.
+     - Plan wording
+     - None needed. A new request that matches a waiting retry entry is
+       placed behind it in the list.
+     - ``flush_retry_room``
+   * - S5
+     - The plan does not say what a chained RdCurr that replays on an
+       invalid line does.
+     - Plan wording
+     - None needed. It sends RdCurr on its way, takes its halves to the port
+       and installs nothing, as the interface states for a chained request.
+     - ``rdcurr``
+   * - S6
+     - A RdCurr allocated at T2 was to refuse same-line requests in A and
+       T1 of that cycle. They wait for the kick of that tracker's retire, a
+       host round trip, and hold back the port's hits in the bank meanwhile.
+     - Missed bound
+     - The op in T1 takes the hit and index from the allocation itself (a
+       forward), and an op in A meets the tracker in the slice.
+     - ``order_rdcurr_same_cycle``
+   * - S7
+     - An op meets both a live RdCurr tracker and a victim entry of its line
+       whose release falls in its T1 or T2 cycle. If the release let it send
+       at once, its request would be outstanding beside the RdCurr.
+     - Data corruption
+     - The RdCurr wait takes precedence. The op waits only for the RdCurr
+       tracker, which waits for the entry.
+     - ``order_rdcurr_victim``
+   * - S8
+     - The plan does not say that the requests of one port to one line reach
+       T2 in issue order across reads and writes.
+     - Plan wording
+     - The plan states the port's same-line hold.
+     - ``order_rdcurr_write``
+   * - S9
+     - The tracker slice proof never allocates a held chain head, so the
+       new wait is checked only in simulation.
+     - Minor
+     - The concurrent assertions check the wait in every test.
+     - none (listed in the known issues)
 
 3. Protocol models
 ==================

@@ -473,7 +473,7 @@ AXI request              Line state              Outcome
 read                     S, E or M               hit, no message
 read, allocating         I (miss)                way allocated, RdShared
 read, allocating, owned  I (miss)                way allocated, RdOwn
-read, non-allocating     I (miss)                no way, RdCurr
+read, non-allocating     I (miss)                no way, RdCurr (see below)
 write, partial line      E or M                  merge at once, line to M
 write, partial line      S or I                  RdOwn
 write, all 64 strobes    E or M                  write at once, line to M
@@ -511,10 +511,18 @@ for the halves to be written and taken by the port, never for the AXI master
 to take R beats. A later write hit on the E line sets M with no message to
 the host.
 
-A non-allocating read that misses sends RdCurr. It takes no way and marks no
-line busy, so several RdCurr requests and one chain may be outstanding for a
-line together. The host returns two halves and no GO. The read completes when
-both halves have reached the port, and the cache is not changed.
+A non-allocating read that misses an idle line sends RdCurr. It takes no way
+and marks no line busy. The host returns two halves and no GO. The read
+completes when both halves have reached the port, and the cache is not
+changed.
+
+A request of any port that misses a line while a RdCurr of that line is
+outstanding takes a way and marks the line busy, but sends its request only
+after both halves of the RdCurr have arrived. A non-allocating read decided
+this way also sends RdCurr and installs nothing. Later requests to the line
+wait behind it in the chain. The block therefore sends no request or
+eviction of a line while a RdCurr of that line is outstanding, and sends a
+RdCurr only while no other request or eviction of its line is outstanding.
 
 If the way chosen for a miss holds a valid line, that line is evicted in the
 same step. An S line is dropped silently, and an E or M line moves to the
