@@ -702,35 +702,35 @@ unless named as unit tests, and models are those of ``make model``.
      - Hang
      - The refusal was dropped. A request that meets a live RdCurr tracker
        takes a way and waits for it, and later requests chain behind it.
-     - ``order_rdcurr_poll_write``
+     - none (the refusal was not taken)
    * - S2
      - Four reads of a port to the line of a live RdCurr fill its retry
        list for the bank, so a hit of that port to another line of the bank
        waits a host round trip.
      - Missed bound
      - As S1. No request is refused for a RdCurr.
-     - ``order_rdcurr_hit_behind``
+     - none (the refusal was not taken)
    * - S3
      - A RdCurr tracker that retires at T2 while a same-line op is in T1 is
        still seen by that op, which is refused after the retire kick.
      - Hang
      - A retire of the matching index in the T1 or T2 cycle clears the hit,
        and the held tracker counts a retire in its allocation cycle.
-     - unit test ``rdcurr_hold``
+     - cover point ``c_rdcurr_retire_masked``
    * - S4
      - A new same-line request of a port could pass an older one waiting
        in its retry list.
      - Plan wording
      - None needed. A new request that matches a waiting retry entry is
        placed behind it in the list.
-     - ``flush_retry_room``
+     - none (wording)
    * - S5
      - The plan does not say what a chained RdCurr that replays on an
        invalid line does.
      - Plan wording
      - None needed. It sends RdCurr on its way, takes its halves to the port
        and installs nothing, as the interface states for a chained request.
-     - ``rdcurr``
+     - ``race_rdcurr_busy``, ``nonalloc_chain_go_i``
    * - S6
      - A RdCurr allocated at T2 was to refuse same-line requests in A and
        T1 of that cycle. They wait for the kick of that tracker's retire, a
@@ -738,7 +738,7 @@ unless named as unit tests, and models are those of ``make model``.
      - Missed bound
      - The op in T1 takes the hit and index from the allocation itself (a
        forward), and an op in A meets the tracker in the slice.
-     - ``order_rdcurr_same_cycle``
+     - cover point ``c_rdcurr_fwd_held``
    * - S7
      - An op meets both a live RdCurr tracker and a victim entry of its line
        whose release falls in its T1 or T2 cycle. If the release let it send
@@ -746,13 +746,18 @@ unless named as unit tests, and models are those of ``make model``.
      - Data corruption
      - The RdCurr wait takes precedence. The op waits only for the RdCurr
        tracker, which waits for the entry.
-     - ``order_rdcurr_victim``
+     - cover point ``c_rdcurr_held_on_victim``
    * - S8
      - The plan does not say that the requests of one port to one line reach
-       T2 in issue order across reads and writes.
-     - Plan wording
-     - The plan states the port's same-line hold.
-     - ``order_rdcurr_write``
+       T2 in issue order across reads and writes. Checked against the RTL,
+       the bank queue picked its read and write queues in turn, so a younger
+       write of a line could reach the bank ahead of an older read of it that
+       was still queued, or the reverse.
+     - Data order
+     - Each queued line counts the older lines of the other queue, and a
+       head waits while one of them is to its line. The older head never
+       waits.
+     - assertion ``a_order_pick_free``, the port's bounded order check
    * - S9
      - The tracker slice proof never allocates a held chain head, so the
        new wait is checked only in simulation.
