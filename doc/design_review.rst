@@ -11,7 +11,8 @@ errors and resets in mid-operation, and a recomputation of every budget. A
 second reading of the plan against the requirements found six more cases.
 Each finding below was shown with a failing case, and the plan was changed
 before the affected RTL was written. The protocol model added one more case
-(M1). No requirement was eased.
+(M1), and it later reproduced two faults of non-allocating reads that
+simulation had found (M2). No requirement was eased.
 
 A later change of the architecture (snoops answered by their completion, the
 tracker pointer in the state row, the host half array, commit lines by
@@ -229,6 +230,19 @@ unless named as unit tests, and models are those of ``make model``.
      - A RdCurr that finds its line busy joins the chain like any other
        read and is served when it replays.
      - ``race_rdcurr_busy``, ``coh_random`` seed 2; message model
+   * - M2
+     - A RdCurr without a way is outstanding for an idle line when a
+       full-line write to the line misses. The write took a way beside the
+       RdCurr, committed in M and was evicted, so the host held the RdCurr
+       and the DirtyEvict of the line together. In a second case a younger
+       RdCurr of the line was also sent at once and answered first, the
+       host CPU then wrote the line, and the older RdCurr returned the newer
+       value.
+     - Stale data, host ordering
+     - A miss beside a live RdCurr without a way takes a way and heads the
+       chain in state I, and its request is held until the RdCurr retires.
+       Later requests chain behind it.
+     - message model, scope rdcurr
    * - N1
      - Write completions that hold a commit line ranked as urgent. With write
        GOs arriving one per cycle in one bank, the slice refills freed lines
@@ -707,9 +721,9 @@ leaves out are listed below.
      - Size
      - Left out
    * - message
-     - 2 lines, 2 trackers, 1 snoop slot, 1 victim entry, 2 commit lines
-       (at most 1 held by trackers without a parked snoop), 2 writes in
-       total by the device and the host CPU
+     - 1 port, 2 lines, 2 trackers, 1 snoop slot, 1 victim entry, 2 commit
+       lines (at most 1 held by trackers without a parked snoop), 2 writes
+       in total by the device and the host CPU
      - banks, pipeline timing, credits, reset, and broken host ordering
        rules other than illegal GO states
    * - pipeline
@@ -728,12 +742,22 @@ and adds the flow listed below.
 =========  ======================================================
 Scope      Added flow
 =========  ======================================================
-rdcurr     non-allocating reads (RdCurr)
+rdcurr     non-allocating reads (RdCurr), and misses held behind a RdCurr
+           without a way
 flush      flush by range
 own        ownership reads, E lines, CleanEvict, snoops on E, with 1 write
            instead of 2
 bad_go     an illegal GO state for every opcode that takes a GO
 =========  ======================================================
+
+The message model takes all its requests from one port, in the order in
+which it allocates them. No request may be served data newer than a
+younger request of its line was served, so an older read never sees a
+younger write. A RdCurr must also not return data older than its line held
+when it was issued or than an older request of the line was served, and
+every other read that installs its line must return the latest value. The
+host of the model checks that it never holds a device request and an
+eviction of one line at the same time.
 
 The models fix three points that the plan leaves open. The host of the
 message model records an illegal GO state in its directory as GO-I, which is

@@ -35,8 +35,8 @@ type
 
   Mesi         : enum { MESI_I, MESI_S, MESI_E, MESI_M };
   Directory    : enum { DIR_I, DIR_S, DIR_E };
-  TrackerState : enum { TRK_FREE, TRK_CHAINED, TRK_VB_WAIT, TRK_ISSUED,
-                        TRK_COMPLETING };
+  TrackerState : enum { TRK_FREE, TRK_CHAINED, TRK_VB_WAIT, TRK_RD_CURR_WAIT,
+                        TRK_ISSUED, TRK_COMPLETING };
   RequestKind  : enum { KIND_RD_CURR, KIND_RD_SHARED, KIND_RD_OWNED,
                         KIND_WR_PARTIAL, KIND_WR_FULL };
   ReqOpcode    : enum { OP_RD_CURR, OP_RD_SHARED, OP_RD_OWN, OP_RD_OWN_NO_DATA };
@@ -73,7 +73,8 @@ type
     halves_in_flight : Halves;
 
     -- Checks only
-    issue_version    : Version;
+    floor_version    : Version;
+    ceiling_version  : Version;
     older            : array [Tracker] of boolean;
   end;
 
@@ -247,6 +248,16 @@ begin
          & trackers[t].member;
 end;
 
+function rd_curr_live(x : Line) : boolean;
+begin
+  return exists t : Tracker do
+           trackers[t].state != TRK_FREE
+           & trackers[t].line = x
+           & trackers[t].kind = KIND_RD_CURR
+           & !trackers[t].member
+         endexists;
+end;
+
 function victim_holds(x : Line) : boolean;
 begin
   return exists v : Victim do
@@ -341,6 +352,48 @@ begin
   endif;
 end;
 
+-- Every request comes from one port in allocation order. A request must not
+-- be served data older than an older request of its line was served, nor
+-- newer than a younger one, and a younger write caps the older requests at
+-- the value it replaced. Only a RdCurr keeps a floor, because a read that
+-- installs its line is held to the latest value instead.
+procedure cap_older(u : Tracker; value : Version; wrote : boolean);
+var cap : Version;
+begin
+  cap := value;
+  if wrote then
+    cap := value - 1;
+  endif;
+  if cap < trackers[u].ceiling_version then
+    trackers[u].ceiling_version := cap;
+  endif;
+end;
+
+procedure note_hit(x : Line; value : Version; wrote : boolean);
+begin
+  for u : Tracker do
+    if trackers[u].state != TRK_FREE & trackers[u].line = x then
+      cap_older(u, value, wrote);
+    endif;
+  endfor;
+end;
+
+procedure note_served(t : Tracker; value : Version; wrote : boolean);
+begin
+  assert value <= trackers[t].ceiling_version
+    "request served data newer than a younger request of its line";
+  for u : Tracker do
+    if u != t & trackers[u].state != TRK_FREE then
+      if trackers[t].older[u] then
+        cap_older(u, value, wrote);
+      elsif trackers[u].older[t] & trackers[u].kind = KIND_RD_CURR
+            & trackers[u].floor_version < value then
+        trackers[u].floor_version := value;
+      endif;
+    endif;
+  endfor;
+end;
+
 procedure check_order(t : Tracker);
 begin
   for u : Tracker do
@@ -433,6 +486,7 @@ ruleset x : Line; kind : RequestKind do
   ==>
   begin
     assert lines[x].data = latest[x] "read hit returned a stale value";
+    note_hit(x, lines[x].data, false);
   end;
 
   rule "device write hit"
@@ -448,6 +502,7 @@ ruleset x : Line; kind : RequestKind do
     latest[x] := latest[x] + 1;
     lines[x].data := latest[x];
     lines[x].state := MESI_M;
+    note_hit(x, latest[x], true);
   end;
 
   ruleset t : Tracker do
@@ -463,7 +518,8 @@ ruleset x : Line; kind : RequestKind do
     ==>
     begin
       for u : Tracker do
-        trackers[t].older[u] := u != t & in_chain(u, x);
+        trackers[t].older[u] := u != t & trackers[u].state != TRK_FREE
+                                & trackers[u].line = x;
       endfor;
       trackers[t].line := x;
       trackers[t].kind := kind;
@@ -474,8 +530,9 @@ ruleset x : Line; kind : RequestKind do
       trackers[t].commit_held := false;
       trackers[t].park_valid := false;
       if kind = KIND_RD_CURR then
-        trackers[t].issue_version := latest[x];
+        trackers[t].floor_version := latest[x];
       endif;
+      trackers[t].ceiling_version := WRITE_BUDGET;
       trackers[t].req_in_flight := false;
       trackers[t].go_in_flight := GO_NONE;
       trackers[t].halves_in_flight := 0;
@@ -483,16 +540,26 @@ ruleset x : Line; kind : RequestKind do
         writes_left := writes_left - 1;
       endif;
 
-      -- A RdCurr to a line that is not busy marks nothing. One that finds the
-      -- line busy joins the chain, because the line can hold dirty data that
-      -- memory does not have yet.
-      trackers[t].member := kind != KIND_RD_CURR | lines[x].busy;
-      if kind = KIND_RD_CURR & !lines[x].busy then
+      -- A RdCurr that misses an idle line takes no way and marks nothing. One
+      -- that finds the line busy joins the chain, because the line can hold
+      -- dirty data that memory does not have yet. A miss beside a RdCurr
+      -- without a way heads the chain in state I and is held until the
+      -- RdCurr retires, so the host never sees another request or an
+      -- eviction of the line while the RdCurr is outstanding. It does not
+      -- wait for a victim entry, because the RdCurr waits for it.
+      trackers[t].member := kind != KIND_RD_CURR | lines[x].busy
+                            | rd_curr_live(x);
+      if !trackers[t].member then
         if victim_holds(x) then
           trackers[t].state := TRK_VB_WAIT;
         else
           make_ready(t);
         endif;
+
+      elsif !lines[x].busy & rd_curr_live(x) then
+        lines[x].busy := true;
+        lines[x].head := t;
+        trackers[t].state := TRK_RD_CURR_WAIT;
 
       elsif lines[x].busy then
         trackers[t].state := TRK_CHAINED;
@@ -541,8 +608,9 @@ begin
 
   switch trackers[t].kind
   case KIND_RD_CURR:
-    assert value >= trackers[t].issue_version & value <= latest[x]
-      "RdCurr returned a value outside its issue window";
+    assert value <= latest[x] "RdCurr returned a value the line never had";
+    assert value >= trackers[t].floor_version
+      "RdCurr returned data older than at issue or than an older request";
 
   case KIND_RD_SHARED:
     if go = GO_S then
@@ -583,6 +651,7 @@ begin
       latest[x] := latest[x] + 1;
       lines[x].state := MESI_M;
       lines[x].data := latest[x];
+      note_served(t, latest[x], true);
       undefine commit[c];
       commit[c].busy := false;
     else
@@ -592,6 +661,10 @@ begin
       undefine lines[x].data;
     endif;
   endswitch;
+
+  if is_read(trackers[t].kind) then
+    note_served(t, value, false);
+  endif;
 
   if trackers[t].park_valid then
     assert slot.state = SLOT_PARKED & slot.line = x
@@ -605,6 +678,12 @@ begin
   if trackers[t].member then
     check_order(t);
     pass_line(t);
+  else
+    for u : Tracker do
+      if trackers[u].state = TRK_RD_CURR_WAIT & trackers[u].line = x then
+        make_ready(u);
+      endif;
+    endfor;
   endif;
   free_tracker(t);
 end;
@@ -627,6 +706,7 @@ ruleset t : Tracker do
 
     elsif is_read(trackers[t].kind) & lines[x].state != MESI_I then
       assert lines[x].data = latest[x] "replayed read hit a stale line";
+      note_served(t, lines[x].data, false);
       check_order(t);
       pass_line(t);
       free_tracker(t);
@@ -1032,6 +1112,19 @@ end;
 -- =============================================================================
 -- Invariants
 -- =============================================================================
+
+-- Host ordering
+invariant "no device request and eviction of one line at the host together"
+  forall x : Line do
+    (exists t : Tracker do
+       trackers[t].state != TRK_FREE & trackers[t].line = x
+       & trackers[t].req_in_flight
+     endexists)
+    -> !(exists v : Victim do
+           (victim_before_pull(v) | victims[v].state = VB_DATA_SENT)
+           & victims[v].line = x
+         endexists)
+  endforall;
 
 -- Single ownership
 invariant "device E or M only while the directory shows the device as owner"

@@ -150,7 +150,7 @@ RTL. Targets are those of the requirements.
 | Port access to a bank that the host snoops once per cycle for 3,000 cycles, response after the stream's last snoop response; snoop response; read of another bank | none stated (strict snoop priority); 40 cycles; 8 cycles | read 1 cycle, write B 2 cycles, flush by range 1,024 cycles (as on an idle bank); 9 cycles; 7 cycles | `make test` (`stream_snoop_read`, `stream_snoop_write`, `stream_snoop_fwd`, `stream_snoop_flush`, known issues against the limits of a grant share that was not taken) |
 | Flush by range under traffic: lines lost, left owned, written twice | 0 | 0, 0, 0 (15 owned lines written back or forwarded) | `make test` (`uc5_flush_traffic`) |
 | An H2D message in the cycle of its credit's return, on each H2D channel | logged as a credit error | logged, and credited traffic after it completes | `make test` (`credit_early_req`, `credit_early_rsp`, `credit_early_data`) |
-| Protocol models, states explored without error (model files unchanged since they were last run) | no error | 1,629,711, 866,677, 916,852 and 385,566 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
+| Protocol models, states explored without error (model files unchanged since they were last run) | no error | 814,609, 910,636, 929,648 and 407,079 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
 | Tests of the small size list at `HWD_SMALL` | pass | 74 of 74 | `HWD_TEST_LIST=dv/tests/small_tests.txt HWD_TEST_DEFINES=+define+HWD_SMALL bash dv/run_tests.sh build/small` |
 | `make test` wall time, 8 cores | 10 minutes | 539 s (top-level and unit suites in parallel, 179 test runs, with the line and cover point instrumentation, on a machine also running whole-design timing) | `make test` through `.ci/run` |
 
