@@ -265,7 +265,10 @@ The directed tests are ``flush_all``, ``flush_range``, ``own_flush``,
 ``flush_victim_credit`` and ``flush_retry_room``, and ``uc5_flush_traffic``
 and ``uc5_flush_traffic_own`` flush under traffic. ``cover_flush_range_busy``
 holds the upgrades of S lines in range at the host, so the walk meets them
-busy. A request refused for a running flush is ``c_refuse_flush``.
+busy. ``mixed_pages_flush`` flushes one of two pages under random bursts
+on both, and checks that every line dirty at the start is written back once
+and that no line in range is owned when the flush interrupt rises. A request
+refused for a running flush is ``c_refuse_flush``.
 
 Errors
 ======
@@ -353,6 +356,14 @@ leaves the block, that the credit return restarts, and that AR and AW are
 accepted only after initialization. ``c_reset_all_live`` shows the reset
 taken while every tracker was live.
 
+``reset_apb_stream`` runs an APB master that is not reset with the block
+through twelve resets with back-to-back transfers, and through 21 more with
+the first setup phase from three edges before the release to three after it.
+No access phase may complete before the first cycle after the internal reset
+release, every later one must complete at once, reads of ``ID``,
+``VERSION`` and the written registers must give their specified or written
+values, and writes that complete after the release are read back.
+
 Bounded Waits
 =============
 
@@ -398,6 +409,10 @@ as known issues, and the 40-cycle bound of
 the snoops
 full snoop queue after partial write        ``race_queue_partial_miss``
 misses (Q15), listed as a known issue
+read half written within 5 + k cycles       ``mixed_pages``, ``mixed_pages_flush``
+under the fill hold, random INCR, WRAP and
+FIXED bursts on two pages, with and
+without a flush by range of one page
 ==========================================  ======================================================
 
 ``wait_lane_run`` queues at most about 37 halves of its run ahead of the

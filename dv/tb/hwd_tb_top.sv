@@ -356,6 +356,7 @@ module hwd_tb_top;
   `include "hwd_tb_tests_stream.svh"
   `include "hwd_tb_tests_slow.svh"
   `include "hwd_tb_tests_queue.svh"
+  `include "hwd_tb_tests_mixed.svh"
 
   // ===========================================================================
   // Test selection
@@ -393,7 +394,8 @@ module hwd_tb_top;
     string names = {TestNames, RaceTestNames, PeriphTestNames, OwnTestNames, BoundTestNames,
                     WaysTestNames, ResendTestNames, AxiTestNames, SweepTestNames,
                     WaitTestNames, EdgeTestNames, CoverTestNames, DrainTestNames,
-                    StreamTestNames, SlowTestNames, QueueTestNames};
+                    StreamTestNames, SlowTestNames, QueueTestNames,
+                    MixedTestNames};
     for (int i = 0; i + key.len() <= names.len(); i++)
       if (names.substr(i, i + key.len() - 1) == key) return 1'b1;
     return 1'b0;
