@@ -235,6 +235,9 @@ the younger answered first by the host    ``order_write_after_read``
 device request and eviction of one line,  ``order_rdcurr_evict``,           line and branch coverage
 RdCurr included, in either order          ``order_evict_random``,
                                           ``race_t2_victim``
+read and write of one port to one line    ``queue_order_read_write``,     line and branch coverage
+queued in the port behind a full bank,    ``queue_order_write_read``
+in either order
 ========================================  ==============================  ========================================
 
 Resource Limits

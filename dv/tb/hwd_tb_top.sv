@@ -357,6 +357,7 @@ module hwd_tb_top;
   `include "hwd_tb_tests_slow.svh"
   `include "hwd_tb_tests_queue.svh"
   `include "hwd_tb_tests_order.svh"
+  `include "hwd_tb_tests_queue_order.svh"
 
   // ===========================================================================
   // Test selection
@@ -394,7 +395,8 @@ module hwd_tb_top;
     string names = {TestNames, RaceTestNames, PeriphTestNames, OwnTestNames, BoundTestNames,
                     WaysTestNames, ResendTestNames, AxiTestNames, SweepTestNames,
                     WaitTestNames, EdgeTestNames, CoverTestNames, DrainTestNames,
-                    StreamTestNames, SlowTestNames, QueueTestNames, OrderTestNames};
+                    StreamTestNames, SlowTestNames, QueueTestNames, OrderTestNames,
+                    QueueOrderTestNames};
     for (int i = 0; i + key.len() <= names.len(); i++)
       if (names.substr(i, i + key.len() - 1) == key) return 1'b1;
     return 1'b0;
