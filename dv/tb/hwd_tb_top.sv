@@ -358,6 +358,7 @@ module hwd_tb_top;
   `include "hwd_tb_tests_queue.svh"
   `include "hwd_tb_tests_order.svh"
   `include "hwd_tb_tests_mixed.svh"
+  `include "hwd_tb_tests_queue_order.svh"
 
   // ===========================================================================
   // Test selection
@@ -396,7 +397,7 @@ module hwd_tb_top;
                     WaysTestNames, ResendTestNames, AxiTestNames, SweepTestNames,
                     WaitTestNames, EdgeTestNames, CoverTestNames, DrainTestNames,
                     StreamTestNames, SlowTestNames, QueueTestNames, OrderTestNames,
-                    MixedTestNames};
+                    MixedTestNames, QueueOrderTestNames};
     for (int i = 0; i + key.len() <= names.len(); i++)
       if (names.substr(i, i + key.len() - 1) == key) return 1'b1;
     return 1'b0;
