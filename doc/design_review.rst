@@ -776,8 +776,10 @@ unless named as unit tests, and models are those of ``make model``.
      - The tracker slice proof never allocates a held chain head, so the
        new wait is checked only in simulation.
      - Minor
-     - The concurrent assertions check the wait in every test.
-     - none (listed in the known issues)
+     - The proof's neighbour model allocates held heads, and the proof
+       shows that no tracker of a line sends while a RdCurr tracker without
+       a way of that line is live.
+     - ``make formal`` (tracker slice)
 
 3. Protocol models
 ==================

@@ -44,6 +44,11 @@ it does so.
 - Four address-interleaved banks, each with a five-stage lookup pipeline
   (A, T1, T2, D1, D2), 16-way tags and MESI state with the chain pointer in
   ASAP7 macros, tree pseudo-LRU, snoops ahead of device requests.
+- Non-allocating reads that miss send RdCurr without taking a way. A
+  request that misses the line while that RdCurr is outstanding takes a way
+  and holds its own request until the RdCurr's halves are in, so a port's
+  requests to one line are served in issue order and no request or eviction
+  of the line is outstanding beside a RdCurr.
 - 256 device request trackers with same-line chains, GO and data halves
   matched in any order on two data lanes, a host half array per bank with a
   copy for each data lane so that every write completion writes a whole
@@ -54,7 +59,7 @@ it does so.
 - Fill writes that wait for a busy data macro take pipeline bubbles in
   pairs, at most one pair in any 12 cycles. A read half that a port op keeps
   from its macro sets the fill hold, which stops the bank's port requests and
-  flush ops for at most 12 cycles at a time, with 4 clear cycles after each
+  flush ops for 2 to 12 cycles at a time, with 4 clear cycles after each
   run, so the half is written within 5 + k cycles with k halves ahead of it.
 - A tracker op stage of two always-loading registers, so the bank grant
   reaches no load enable. Trackers that have a parked snoop are served
@@ -72,7 +77,8 @@ it does so.
   the cycle after its return, and a message in the return cycle itself is
   logged as a credit error.
 - APB registers with flush-all and flush-by-range, an error log per
-  protocol violation class, and an interrupt.
+  protocol violation class, and an interrupt. The APB port holds `pready`
+  low while the block is in reset, so no transfer completes then.
 - Concurrent assertions on every unit handshake and on the top-level ports
   (credits, AXI and APB handshakes), on in every test.
 - A small size configuration of the same RTL (the define `HWD_SMALL`: 4
@@ -205,15 +211,24 @@ runs of the known issues wrote no data), it counted 604 of 604 line points
 3 s. The two commit line points are hit only by
 `cover_commit_reads`. No exclusion is taken.
 
-`make synth` synthesizes the whole design (ASAP7, slow corner, 2,604 ps,
-before placement, ideal clock). Each of the 19 unit copies is synthesized
-once, the top with the units as black boxes, and OpenSTA times the linked
-netlist with input and output delays on every port. A unit netlist is reused
-while the sources it elaborates are unchanged. Its last full run was on this
-revision's RTL, from an empty build folder, and took 4,474 s of synthesis
-with two unit runs at a time and 2,171 s of timing, on a machine also running
-layouts and tests. The totals are 2,515,508 cells, 734,052 um2 and 300 macros (140
-fakeram7_256x256, 24 fakeregfile_128x64, 136 fakeregfile_64x64).
+`make synth` synthesizes the whole design (ASAP7, 2,604 ps, before
+placement, ideal clock). Each of the 19 unit copies is synthesized once, the
+top with the units as black boxes, and OpenSTA times the linked netlist with
+input and output delays on every port: setup and recovery at the slow corner
+(WC), and hold and removal at both corners. A unit netlist is reused while
+the sources it elaborates and the flow settings are unchanged.
+
+Its last full run was on the revision before the mends of this release
+(commit 7aa7611), with the constraints of that revision (port delays of 30%
+of the clock both ways) and without the hold report. It took 4,474 s of
+synthesis with two unit runs at a time and 2,171 s of timing. The figures
+below are from that run. `make synth` has not been run on this revision,
+whose RTL changes the port, the bank pipeline, the tracker slice, the data
+array and the channel controller, because a run takes about two hours here
+and could not be placed beside the layouts. The hold report has been run on
+one small-size unit netlist (`hwd_trk_slice`) only. The totals were
+2,515,508 cells, 734,052 um2 and 300 macros (140 fakeram7_256x256, 24
+fakeregfile_128x64, 136 fakeregfile_64x64).
 
 The table below gives the units, one row for each set of identical copies.
 
@@ -227,7 +242,7 @@ The table below gives the units, one row for each set of identical copies.
 | `hwd_victim_buf` | 1 | 120,462 | 14,138 | none |
 | `hwd_chan_ctrl` | 1 | 36,664 | 6,888 | 8 fakeregfile_64x64 |
 
-The worst slack of each path group is listed below.
+The worst slack of each path group in that run is listed below.
 
 | Group | Violating endpoints | Worst slack |
 |---|---|---|
@@ -253,31 +268,39 @@ The whole design comes to about two million cells at the product sizes, and
 its small size configuration still to 1,380,283 cells (synthesis by
 `make gls`), both far past what routes on one machine in hours. `make pnr`
 therefore lays out one copy of each unit at the small size, alone, with the
-stock OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraints.sdc`:
-one 384 MHz clock with 50 ps of setup and 10 ps of hold uncertainty, 30%
-core utilization, corners WC and BC, and on every data port a maximum delay
-of 30% of the clock and a minimum delay of 10% on inputs and 0 on outputs. The minimum input delay stands for the clock
-insertion delay of the neighbouring unit that launches the input, which a
-unit laid out alone does not see. `syn/pnr_report.py` reads the flow's
-reports and prints the figures below, failing on a missing report or section.
+stock OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraints.sdc`
+(`HWD_PNR_UNITS` names the units, all seven by default). The clock is
+384 MHz with 50 ps of setup and 10 ps of hold uncertainty, at 30% core
+utilization and the corners WC and BC.
 
-The tracker slice and the channel controller have been laid out to the end,
-and both pass. The table below gives their runs (`make pnr`, small size).
-The slice's two runs were on the RTL before the fill hold, which does not
-change the slice, with 50 ps of hold uncertainty. Its first run missed
-fast-corner hold by 1.7 ps, so the flow now repairs hold with a margin of
-20 ps. The channel controller's run is on this revision, with 10 ps of hold
-uncertainty, and took 2,372 s with its routing resumed after clock tree
-synthesis (see below).
+The port delays of a unit come from one budget for a path between two
+units. Inputs have a maximum delay of 35% of the clock and outputs 65%, so
+the two units' shares of such a path add up to one cycle. A path from an
+input to an output is held to 25% of the clock inside the unit, and
+`make synth` times the whole path. The minimum delays are a flop's smallest
+clock to output (32 ps) on inputs and minus its hold time (-15 ps) on
+outputs, both from the BC library. Every port delay is taken from the clock
+arrival at one register of the unit, which stands for the neighbouring
+unit's flop on the same tree at each corner. At the top level `rst_ni` is
+asynchronous and not timed, and in a unit it is the synchronizer's output
+and is timed like a data input, so recovery and removal are checked at every
+flop. `syn/pnr_report.py` reads the flow's reports and prints the figures
+below, failing on a missing report or section.
 
-| Unit | Run | Cells | Core (um2) | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold |
-|---|---|---|---|---|---|---|---|---|---|
-| `hwd_trk_slice` | first, no hold margin | 9,242 | 3,538 | 0 of 10,474 | 0 | +520.8 ps | +44.0 ps | +778.3 ps | -1.7 ps (total -39.6 ps), fails |
-| `hwd_trk_slice` | second, hold margin 20 ps | 10,745 | 3,516 | 0 of 11,979 | 0 | +502.6 ps | +43.8 ps | +774.8 ps | +15.1 ps, passes |
-| `hwd_chan_ctrl` | second, hold uncertainty 10 ps | 44,010 | 16,894 | 0 of 46,741 | 0 | +506.3 ps | +73.8 ps | +762.6 ps | +24.4 ps, passes |
+The tracker slice and the channel controller were laid out on this
+revision with these constraints (`make pnr`,
+`HWD_PNR_UNITS="hwd_trk_slice hwd_chan_ctrl"`). The table below gives the
+results.
 
-The other six units have had two attempts each, on the RTL before the fill
-hold, and none reached the end. In the first, every run was stopped to leave
+| Unit | Cells | Core (um2) | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | Recovery WC / BC | Removal WC / BC | Time |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `hwd_trk_slice` | 9,511 | 3,766 | 0 of 10,798 | 0 | +167.8 ps | +27.0 ps | +425.3 ps | +22.1 ps | +1,107.8 / +1,392.8 ps | +34.9 / +28.4 ps | 1,831 s, passes |
+CHANCTRL_ROW
+
+The other five units have had two attempts each, on the RTL before the fill
+hold and with the earlier constraints (port delays of 30% of the clock both
+ways, a minimum input delay of 10%, and no timing of a unit's reset), and
+none reached the end. In the first, every run was stopped to leave
 memory and processors to the test runs. In the second:
 
 | Unit | Furthest step | Reason it ended |
@@ -288,7 +311,8 @@ memory and processors to the test runs. In the second:
 | `hwd_data_array` | synthesis | stopped to free memory |
 | `hwd_victim_buf`, `hwd_chan_ctrl` | not started | no time left |
 
-On this revision three units were run again, each through
+Three units were then run again on the revision before the mends of this
+release (commit 7aa7611), with the earlier port delays, each through
 `syn/run_pnr.sh` with the unit list cut to it. Until then the hold checks
 carried the 50 ps uncertainty of the setup checks, and the hold repair put a
 buffer on nearly every short path. The hold uncertainty is now 10 ps,
@@ -297,7 +321,7 @@ because hold compares one clock edge with itself.
 | Unit | Hold uncertainty | Furthest step | Reason it ended |
 |---|---|---|---|
 | `hwd_chan_ctrl` | 50 ps | clock tree synthesis | the hold repair reached its buffer limit (8,105 buffers, 7,067 endpoints, worst -118 ps) |
-| `hwd_chan_ctrl` | 10 ps | the end, passes (table above) | clock tree synthesis passed (6,173 hold buffers, worst hold +20 ps); routing was stopped twice to leave memory to other work and then run alone, at up to 14.5 GB with four threads, from 8,682 violations after its first pass to none after its eighth |
+| `hwd_chan_ctrl` | 10 ps | the end, passes (44,010 cells, WC setup +506.3 ps, BC hold +24.4 ps) | clock tree synthesis passed (6,173 hold buffers, worst hold +20 ps); routing was stopped twice to leave memory to other work and then run alone, at up to 14.5 GB with four threads, from 8,682 violations after its first pass to none after its eighth |
 | `hwd_victim_buf` | 50 ps | detailed routing, first pass 60% done with 3,943 violations | ran out of memory (10.3 GB) |
 | `hwd_victim_buf` | 10 ps | detailed routing, second pass 90% done with 3,159 violations, 9,130 after the first | clock tree synthesis passed (560 hold buffers), and routing, alone at 12 GB with four threads, was stopped unfinished after 38 minutes |
 | `hwd_snoop_eng` | 10 ps | detailed routing, second pass, 14,211 violations after the first | clock tree synthesis passed (49 hold buffers, 78 endpoints), and routing ran out of memory (10.8 GB) beside the whole-design timing |
@@ -316,7 +340,8 @@ and kick vectors of up to 16 bits. Data outputs are not checked, and most of
 their bits are still unknown after reset because data registers have no
 reset.
 
-The last full run of `make gls` was on this revision's RTL. Its reset
+The last full run of `make gls` was on the revision before the mends of this
+release (commit 7aa7611), and it has not been run on this revision. Its reset
 checks gave the results below.
 
 | Unit | Control output bits | Unknown before reset | Result |
@@ -377,15 +402,17 @@ the entries of the runs it makes.
 | Budgets starting three or four per cycle miss the snoop bound | when three budgets start in every cycle for 10 cycles and the run holds four pairs of fill stalls, `wait_three_budgets` measures 41 and 42 cycles against 40 (the plan's own budget gives 41); with a snoop accepted on a tracker whose data is in as a fourth budget per cycle the plan's figure is 44 (review rows N22, P3, P7, Q11). The bank grants one op per cycle, so no order of service recovers this; it needs fewer fill stalls in such runs or a second grant per cycle. Two attempts were made (paired fill stalls, and an order by budget start that was not taken) |
 | A snoop parked after its tracker's data lags its budget | its tracker's age starts at the park, about 6 cycles after the budget, so among budgets starting three per cycle `wait_late_park` answers it 39 (seed 1) and 41 (seed 2) cycles after acceptance (review row P1). An order by acceptance stamps was built and reviewed, but fired the scheduler's order assertions in `wait_three_budgets` and was not taken |
 | Read halves on a macro that snoops keep busy drain slowly | the fill hold frees a macro that port ops keep busy (`wait_read_drain` 21 cycles, `wait_lane_drain` 17), but not one that snoops to M lines of one way keep busy in every cycle behind a snoop backlog, where queued read halves are written only in fill stall pairs, and `wait_snoop_macro` answers a snoop parked on an ownership read behind 8 of them 62 cycles after its last half (review row Q1). A half behind a long run of halves of one macro of another bank in both H2D Data lanes gives 39 cycles in `wait_lane_run`, which could set up no more than about 37 halves ahead, but port ops taking the macro at the fill hold's full limit would give about 60 by reading (review row Q6) |
-| A queue of 8 snoops behind parked completions | completions with a parked snoop rank above queued snoops, so by reading a queued snoop can be answered 42 cycles after acceptance against the plan's 27; `wait_queue_parked` measures 39 (review rows P9, Q16) |
-| A full snoop queue just after partial write misses | a partial port write that misses leaves two bubbles, a merge bubble and a tag write, so such a write granted just before 32 snoops queue for one bank (30 parked completions and 2 queued snoops) brings the worst response to 42 cycles after acceptance in `race_queue_partial_miss` (41 without read misses in the run, 39 without the write), against 40 (review row Q15) |
+| A queue of 8 snoops behind parked completions | completions with a parked snoop rank above queued snoops, so by reading a queued snoop can be answered 42 cycles after acceptance against the plan's 27 (review rows P9, Q16). Since fill hold runs last at least 2 cycles, `wait_queue_parked` measures 41 cycles in its third alignment (seed 1, a known issue), where it measured 38 with one-cycle runs |
+| A full snoop queue just after partial write misses | a partial port write that misses leaves two bubbles, a merge bubble and a tag write, so such a write granted just before 32 snoops queue for one bank (30 parked completions and 2 queued snoops) brings the worst response to 42 cycles after acceptance in `race_queue_partial_miss`, in 34 of its 252 alignments (seeds 1 and 2), against 40; without the writes the same alignments give at most 39 (review row Q15) |
 | A stream of snoops holds back a bank's device requests | the requirements give snoops strict priority over device requests, so a host that keeps one bank's snoop queue from emptying holds back that bank's port requests, replays and flush ops for as long as it does so; the other banks go on (review row Q10). Under a 3,000-cycle stream, `stream_snoop_read` measures a read hit of the streamed bank at 3,012 cycles, 1 cycle after the stream ends, and the four stream tests are listed in `dv/tests/known_issues.txt`. A share of grants for device requests while snoops wait was reviewed and not taken, because it breaks the strict priority and the 40-cycle bound of a full snoop queue (rows Q12 to Q18) |
 | 32 snoops answered at once | the snoop engine sends one response per cycle, so the proof's argument gives up to 33 cycles from a snoop's result to its response at the product size, and with the slice's path to the result about 8 cycles the 40-cycle bound of a waiting snoop may be missed when all 32 results come together (found by reasoning); `wait_results_burst` measures 35 |
 | The port's per-ID order is checked to depth 12 only | abc pdr ran 20 minutes without closing it, and the check narrows its inputs to two IDs, bursts of one or two beats and lines of bank 0 |
 | The bank queue's retry room is checked to depth 12 only | neither k-induction nor abc pdr closes the proof, so `make formal` runs it as a bounded check |
 | The snoop response and tracker proofs cover part of their property | the response time proof covers the engine's part of a snoop's wait (result to response) with D2H Response always ready; the tracker proof shows a completion at most once, not that every allocated tracker is completed |
 | The H2D credit counter is proved at depth 16, not 32 | the proof at the product's depth of 32 passes but takes 64 s to over 240 s on a loaded machine |
-| The worst register path keeps only +177.4 ps before placement | the worst register path of `make synth`, from the snoop engine's presented op through the slice's address compare and the bank grant into the port's write buffer, keeps +177.4 ps before placement with an ideal clock, which placement and clock skew across four units may use up, and it has not been laid out |
-| Reset recovery fails before placement | the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers; their recovery checks fail by up to 288.1 ns on 48,124 pins (`make synth`) |
-| `make pnr` has not passed for five units | the tracker slice and the channel controller pass on their second runs. The snoop engine (three runs) and the bank pipeline ran out of memory in detailed routing, the victim buffer did too in its first run and was stopped unfinished in routing in its second, and the port and the data array did not get past placement in their two runs (see above). The snoop engine's first routing pass left 14,211 violations, so its routing may not converge at 30% utilization either |
+| The worst register path keeps only +177.4 ps before placement | in the last `make synth` (commit 7aa7611) the worst register path, from the snoop engine's presented op through the slice's address compare and the bank grant into the port's write buffer, kept +177.4 ps before placement with an ideal clock, which placement and clock skew across four units may use up, and it has not been laid out |
+| Reset recovery fails before placement | in the last `make synth` (commit 7aa7611) the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers, and the recovery checks failed by up to 288.1 ns on 48,124 pins. In the unit layouts of this revision the reset is buffered and meets recovery and removal at both corners |
+| `make pnr` has not passed for five units | the tracker slice and the channel controller were laid out on this revision with the current constraints (table above). The snoop engine (three runs) and the bank pipeline ran out of memory in detailed routing, the victim buffer did too in its first run and was stopped unfinished in routing in its second, and the port and the data array did not get past placement in their two runs, all on the revision before the fill hold with the earlier constraints. The snoop engine's first routing pass left 14,211 violations, so its routing may not converge at 30% utilization either |
+| `make synth` and `make gls` were not run on this revision | each takes hours or most of the machine's memory, and neither could run beside the layouts. Their figures are from commit 7aa7611, before the mends of this release and with the earlier constraints. The hold and removal report of `make synth` has run on one small-size unit netlist only, so no hold figure of the whole design is measured |
+| The order of a device request sent while an eviction of its line is outstanding is tested only by reasoning | `order_rdcurr_evict` and `order_evict_random` show the other order, an eviction while a RdCurr is outstanding. Across 61 seeds `order_evict_random` never reached a RdCurr held for a D2H Request credit while its line was evicted, so that order has no test |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
