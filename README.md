@@ -158,7 +158,7 @@ RTL. Targets are those of the requirements.
 | An H2D message in the cycle of its credit's return, on each H2D channel | logged as a credit error | logged, and credited traffic after it completes | `make test` (`credit_early_req`, `credit_early_rsp`, `credit_early_data`) |
 | Protocol models, states explored without error (model files unchanged since they were last run) | no error | 814,609, 910,636, 929,648 and 407,079 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
 | Tests of the small size list at `HWD_SMALL` | pass | 74 of 74 | `HWD_TEST_LIST=dv/tests/small_tests.txt HWD_TEST_DEFINES=+define+HWD_SMALL bash dv/run_tests.sh build/small` |
-| `make test` wall time, 8 cores | 10 minutes | 539 s (top-level and unit suites in parallel, 179 test runs, with the line and cover point instrumentation, on a machine also running whole-design timing) | `make test` through `.ci/run` |
+| `make test` wall time | 10 minutes | 928 s at five jobs on 8 cores beside a unit layout (top-level and unit suites in parallel, 198 test runs, with the line and cover point instrumentation) | `make test JOBS=5` |
 
 `make formal` runs sixteen checks. It proves, in prove mode with abc pdr, that
 the FIFO matches a reference queue (depths 3 and 4), that the round-robin
@@ -177,8 +177,10 @@ bounded, because neither k-induction nor abc pdr closes them: the bank
 queue's retry room (depth 12) and the port's per-ID order of R bursts and B
 responses (depth 12, two IDs, bursts of one or two beats). Each property is
 also a concurrent assertion in the RTL, on in every simulation. On this
-revision all sixteen passed, run side by side, the longest in 87 s (the
-bank queue's retry room). One wrong line planted in a copy of each
+revision all sixteen passed, run side by side beside a layout, the longest
+in 26 s (the port's per-ID order). The tracker slice proof also covers
+chain heads held behind a RdCurr tracker without a way, and shows that no
+tracker of a line sends while such a RdCurr tracker of the line is live. One wrong line planted in a copy of each
 block made its check fail. The victim buffer proof found a fault that no
 simulation showed: a signed cast used as an index gave two banks the same
 victim entry after synthesis, and it is fixed.
@@ -205,10 +207,9 @@ It runs in CI after `make test`. A failing test ends on the testbench's
 `$fatal`, and Verilator writes no coverage data on that path, so the report
 names each run that failed as a known issue, and the figures lack its data.
 On this revision, from the data of
-`make test` in `.ci/run` (120 passing top-level test runs; the 13 failing
-runs of the known issues wrote no data), it counted 604 of 604 line points
-(100%), 998 of 1,004 branch points (99.4%) and 134 of 134 cover points, in
-3 s. The two commit line points are hit only by
+`make test` (135 passing top-level test runs; the 14 failing runs of the
+known issues wrote no data), it counted 614 of 614 line points (100%), 1,036
+of 1,042 branch points (99.4%) and 143 of 143 cover points, in 4 s. The two commit line points are hit only by
 `cover_commit_reads`. No exclusion is taken.
 
 `make synth` synthesizes the whole design (ASAP7, 2,604 ps, before
@@ -415,4 +416,5 @@ the entries of the runs it makes.
 | `make pnr` has not passed for five units | the tracker slice and the channel controller were laid out on this revision with the current constraints (table above). The snoop engine (three runs) and the bank pipeline ran out of memory in detailed routing, the victim buffer did too in its first run and was stopped unfinished in routing in its second, and the port and the data array did not get past placement in their two runs, all on the revision before the fill hold with the earlier constraints. The snoop engine's first routing pass left 14,211 violations, so its routing may not converge at 30% utilization either |
 | `make synth` and `make gls` were not run on this revision | each takes hours or most of the machine's memory, and neither could run beside the layouts. Their figures are from commit 7aa7611, before the mends of this release and with the earlier constraints. The hold and removal report of `make synth` has run on one small-size unit netlist only, so no hold figure of the whole design is measured |
 | The order of a device request sent while an eviction of its line is outstanding is tested only by reasoning | `order_rdcurr_evict` and `order_evict_random` show the other order, an eviction while a RdCurr is outstanding. Across 61 seeds `order_evict_random` never reached a RdCurr held for a D2H Request credit while its line was evicted, so that order has no test |
+| The reference model rejects a request sent beside the response of a snoop that took its line | the D2H channels are not ordered with each other, so a request decided after a SnpData or SnpInv took the line from E or M can leave before or with that snoop's response, which the specification allows. The reference model checks the request against the line's state when it arrives, so under heavier host load (`mixed_pages` with `+MIX_CPU=30 +MIX_LEN=64`) it reports a request for a line the device holds in E or M on about 5 of 12 seeds. The listed seeds, at `+MIX_CPU=3`, do not reach it, and the model is not yet changed |
 | `make elab` leaves bit-level undriven nets to Verilator | Yosys after `proc` shows placeholder bits for a struct written from two processes; Verilator's UNDRIVEN check in `make lint` covers them |
