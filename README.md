@@ -6,10 +6,12 @@ keeps a 1 MiB, 16-way, four-bank MESI cache of host memory, serves four
 six CXL.cache channels. The RTL is SystemVerilog, written for one 384 MHz
 clock on ASAP7.
 
-This revision is release 1.0. Every feature of the requirements is built and
-tested at the top level, and no data corruption is known. It is released
-short of two of its own criteria, as the known issues below give in full:
-only the tracker slice and the channel controller have passed `make pnr`, and the 40-cycle snoop bound
+This revision is release 1.0 with its repairs. Every feature of the
+requirements is built and tested at the top level, and no data corruption
+is known. It is released short of its own criteria in the points that the
+known issues below give in full: only the tracker slice has passed
+`make pnr` with the current constraints, `make synth` and `make gls` were
+last run on the revision before the repairs, and the 40-cycle snoop bound
 is missed in a few corner cases (41 to 62 cycles). Because snoops take
 strict priority over device requests, a host that keeps one bank's snoop
 queue from emptying holds back that bank's device requests for as long as
@@ -291,12 +293,16 @@ below, failing on a missing report or section.
 The tracker slice and the channel controller were laid out on this
 revision with these constraints (`make pnr`,
 `HWD_PNR_UNITS="hwd_trk_slice hwd_chan_ctrl"`). The table below gives the
-results.
+tracker slice's result.
 
 | Unit | Cells | Core (um2) | Unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | Recovery WC / BC | Removal WC / BC | Time |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `hwd_trk_slice` | 9,511 | 3,766 | 0 of 10,798 | 0 | +167.8 ps | +27.0 ps | +425.3 ps | +22.1 ps | +1,107.8 / +1,392.8 ps | +34.9 / +28.4 ps | 1,831 s, passes |
-CHANCTRL_ROW
+
+The channel controller passed clock tree synthesis (495 hold buffers for
+474 endpoints). Its detailed routing ran out of memory (12 GB) halfway
+through the first pass, with 1,542 violations, beside the test runs, and a
+second routing run was not finished when this revision was closed.
 
 The other five units have had two attempts each, on the RTL before the fill
 hold and with the earlier constraints (port delays of 30% of the clock both
@@ -413,7 +419,7 @@ the entries of the runs it makes.
 | The H2D credit counter is proved at depth 16, not 32 | the proof at the product's depth of 32 passes but takes 64 s to over 240 s on a loaded machine |
 | The worst register path keeps only +177.4 ps before placement | in the last `make synth` (commit 7aa7611) the worst register path, from the snoop engine's presented op through the slice's address compare and the bank grant into the port's write buffer, kept +177.4 ps before placement with an ideal clock, which placement and clock skew across four units may use up, and it has not been laid out |
 | Reset recovery fails before placement | in the last `make synth` (commit 7aa7611) the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers, and the recovery checks failed by up to 288.1 ns on 48,124 pins. In the unit layouts of this revision the reset is buffered and meets recovery and removal at both corners |
-| `make pnr` has not passed for five units | the tracker slice and the channel controller were laid out on this revision with the current constraints (table above). The snoop engine (three runs) and the bank pipeline ran out of memory in detailed routing, the victim buffer did too in its first run and was stopped unfinished in routing in its second, and the port and the data array did not get past placement in their two runs, all on the revision before the fill hold with the earlier constraints. The snoop engine's first routing pass left 14,211 violations, so its routing may not converge at 30% utilization either |
+| `make pnr` has passed for one unit only | the tracker slice passes on this revision with the current constraints. The channel controller's routing on this revision ran out of memory beside the test runs and a second run did not finish; it passed on the revision before the repairs with the earlier constraints. The snoop engine (three runs) and the bank pipeline ran out of memory in detailed routing, the victim buffer did too in its first run and was stopped unfinished in routing in its second, and the port and the data array did not get past placement in their two runs, all on the revision before the fill hold with the earlier constraints. The snoop engine's first routing pass left 14,211 violations, so its routing may not converge at 30% utilization either |
 | `make synth` and `make gls` were not run on this revision | each takes hours or most of the machine's memory, and neither could run beside the layouts. Their figures are from commit 7aa7611, before the mends of this release and with the earlier constraints. The hold and removal report of `make synth` has run on one small-size unit netlist only, so no hold figure of the whole design is measured |
 | The order of a device request sent while an eviction of its line is outstanding is tested only by reasoning | `order_rdcurr_evict` and `order_evict_random` show the other order, an eviction while a RdCurr is outstanding. Across 61 seeds `order_evict_random` never reached a RdCurr held for a D2H Request credit while its line was evicted, so that order has no test |
 | The reference model rejects a request sent beside the response of a snoop that took its line | the D2H channels are not ordered with each other, so a request decided after a SnpData or SnpInv took the line from E or M can leave before or with that snoop's response, which the specification allows. The reference model checks the request against the line's state when it arrives, so under heavier host load (`mixed_pages` with `+MIX_CPU=30 +MIX_LEN=64`) it reports a request for a line the device holds in E or M on about 5 of 12 seeds. The listed seeds, at `+MIX_CPU=3`, do not reach it, and the model is not yet changed |
