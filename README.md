@@ -194,7 +194,9 @@ whose lines moved keep their text and are found by it. On this revision 28
 were killed, m015 was proved equivalent with eqy (it feeds only an
 assertion), m010 survived under its written waiver (the victim buffer's pull
 order, which the specification leaves free) and none survived otherwise, in
-510 s at eight jobs. Since the fill hold, m039 (the fill queue's age count)
+1,017 s at five jobs beside a layout. Row m043, drawn in place of a row whose
+line was rewritten, was killed by `coh_random` through a bank queue
+assertion. Since the fill hold, m039 (the fill queue's age count)
 survives `fill_stall_hits`, whose read halves now drain without the age
 count, so it is run by the fill queue unit test `storm`, where it hangs the
 queue and the testbench's cycle watchdog ends the run.
