@@ -43,6 +43,11 @@ H2D ingress FIFOs            Request 32, Response 32, Data 2 lanes of 32
 APB register port            APB3, 12-bit address, 32-bit data
 ===========================  ==============================================
 
+These are the product sizes. The small build defined by ``HWD_SMALL`` has 4
+sets, 4 ways, 4 trackers per bank, 4 snoop slots, 4 victim entries and 8
+buffer lines per port, with the same line, port and message widths. Its
+snoop figures are given where they differ (section on H2D channels).
+
 Addressing
 ----------
 
