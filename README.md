@@ -159,7 +159,7 @@ RTL. Targets are those of the requirements.
 | Flush by range under traffic: lines lost, left owned, written twice | 0 | 0, 0, 0 (15 owned lines written back or forwarded) | `make test` (`uc5_flush_traffic`) |
 | An H2D message in the cycle of its credit's return, on each H2D channel | logged as a credit error | logged, and credited traffic after it completes | `make test` (`credit_early_req`, `credit_early_rsp`, `credit_early_data`) |
 | Protocol models, states explored without error (model files unchanged since they were last run) | no error | 814,609, 910,636, 929,648 and 407,079 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
-| Tests of the small size list at `HWD_SMALL` | pass | 74 of 74 | `HWD_TEST_LIST=dv/tests/small_tests.txt HWD_TEST_DEFINES=+define+HWD_SMALL bash dv/run_tests.sh build/small` |
+| Tests of the small size list at `HWD_SMALL` | pass | 84 of 84 | `HWD_TEST_LIST=dv/tests/small_tests.txt HWD_TEST_DEFINES=+define+HWD_SMALL bash dv/run_tests.sh build/small` |
 | `make test` wall time | 10 minutes | 928 s at five jobs on 8 cores beside a unit layout (top-level and unit suites in parallel, 198 test runs, with the line and cover point instrumentation) | `make test JOBS=5` |
 
 `make formal` runs sixteen checks. It proves, in prove mode with abc pdr, that
