@@ -304,8 +304,8 @@ tracker slice's result.
 The channel controller passed clock tree synthesis (495 hold buffers for
 474 endpoints). Its detailed routing ran out of memory (12 GB) halfway
 through the first pass, with 1,542 violations, beside the test runs. A
-second routing run, at up to 13.7 GB, was stopped in its second pass with
-388 violations to leave memory to the CI run, so the unit has no result on
+second routing run, at up to 13.7 GB, was stopped in its third pass with
+388 violations (646 after the second) to leave memory to the CI run, so the unit has no result on
 this revision.
 
 The other five units have had two attempts each, on the RTL before the fill
@@ -423,7 +423,7 @@ the entries of the runs it makes.
 | The H2D credit counter is proved at depth 16, not 32 | the proof at the product's depth of 32 passes but takes 64 s to over 240 s on a loaded machine |
 | The worst register path keeps only +177.4 ps before placement | in the last `make synth` (commit 7aa7611) the worst register path, from the snoop engine's presented op through the slice's address compare and the bank grant into the port's write buffer, kept +177.4 ps before placement with an ideal clock, which placement and clock skew across four units may use up, and it has not been laid out |
 | Reset recovery fails before placement | in the last `make synth` (commit 7aa7611) the synchronized reset drives every asynchronous reset pin through one cell, because synthesis inserts no buffers, and the recovery checks failed by up to 288.1 ns on 48,124 pins. In the unit layouts of this revision the reset is buffered and meets recovery and removal at both corners |
-| `make pnr` has passed for one unit only | the tracker slice passes on this revision with the current constraints. The channel controller's routing on this revision ran out of memory beside the test runs and a second run was stopped unfinished (388 violations in its second pass); it passed on the revision before the repairs with the earlier constraints. The snoop engine (three runs) and the bank pipeline ran out of memory in detailed routing, the victim buffer did too in its first run and was stopped unfinished in routing in its second, and the port and the data array did not get past placement in their two runs, all on the revision before the fill hold with the earlier constraints. The snoop engine's first routing pass left 14,211 violations, so its routing may not converge at 30% utilization either |
+| `make pnr` has passed for one unit only | the tracker slice passes on this revision with the current constraints. The channel controller's routing on this revision ran out of memory beside the test runs and a second run was stopped unfinished (388 violations in its third pass); it passed on the revision before the repairs with the earlier constraints. The snoop engine (three runs) and the bank pipeline ran out of memory in detailed routing, the victim buffer did too in its first run and was stopped unfinished in routing in its second, and the port and the data array did not get past placement in their two runs, all on the revision before the fill hold with the earlier constraints. The snoop engine's first routing pass left 14,211 violations, so its routing may not converge at 30% utilization either |
 | `make synth` and `make gls` were not run on this revision | each takes hours or most of the machine's memory, and neither could run beside the layouts. Their figures are from commit 7aa7611, before the mends of this release and with the earlier constraints. The hold and removal report of `make synth` has run on one small-size unit netlist only, so no hold figure of the whole design is measured |
 | The order of a device request sent while an eviction of its line is outstanding is tested only by reasoning | `order_rdcurr_evict` and `order_evict_random` show the other order, an eviction while a RdCurr is outstanding. Across 61 seeds `order_evict_random` never reached a RdCurr held for a D2H Request credit while its line was evicted, so that order has no test |
 | The reference model rejects a request sent beside the response of a snoop that took its line | the D2H channels are not ordered with each other, so a request decided after a SnpData or SnpInv took the line from E or M can leave before or with that snoop's response, which the specification allows. The reference model checks the request against the line's state when it arrives, so under heavier host load (`mixed_pages` with `+MIX_CPU=30 +MIX_LEN=64`) it reports a request for a line the device holds in E or M on about 5 of 12 seeds. The listed seeds, at `+MIX_CPU=3`, do not reach it, and the model is not yet changed |
