@@ -153,7 +153,7 @@ requirements.
 | Read miss under a hit at the bank every cycle on the fill's way, first R beat after the last half | 20 cycles (the test's limit from the plan's fill stall rule) | 18 cycles | `make test` (`fill_stall_hits`) |
 | Snoop parked on an ownership read whose last half waits behind 4 to 12 read halves of a macro that port hits keep busy, response after the last half | 40 cycles | 21 cycles | `make test` (`wait_read_drain`) |
 | Snoop parked in a bank whose half waits in an H2D Data lane behind 9 to 16 read halves of another bank's busy macro, response after the last half | 40 cycles | 17 cycles | `make test` (`wait_lane_drain`) |
-| Queue of 8 snoops behind 24 completions with parked snoops in one bank, response after the last GO or half awaited | 40 cycles | 41 cycles, missed (known issue) | `make test` (`wait_queue_parked`) |
+| Queue of 8 snoops behind 24 completions with parked snoops in one bank, response after acceptance | 40 cycles | 41 cycles, missed (known issue) | `make test` (`wait_queue_parked`) |
 | 32 snoop results in one bank answered back to back, response after the budget start | 40 cycles | 35 cycles | `make test` (`wait_results_burst`) |
 | Snoops accepted on trackers whose data is in, among budgets starting three per cycle with four fill stall pairs, response after acceptance | 40 cycles | 39 cycles (seed 1), 41 cycles (seed 2), missed (known issue) | `make test` (`wait_late_park`) |
 | Three budgets starting per cycle for 10 cycles with four fill stall pairs in the run, response after the last GO or half | 40 cycles | 41 cycles (seed 1), 42 cycles (seed 2), missed (known issue) | `make test` (`wait_three_budgets`) |
