@@ -165,7 +165,7 @@ requirements.
 | An H2D message in the cycle of its credit's return, on each H2D channel | logged as a credit error | logged, and credited traffic after it completes | `make test` (`credit_early_req`, `credit_early_rsp`, `credit_early_data`) |
 | Protocol models, states explored without error (model files unchanged since they were last run) | no error | 814,609, 910,636, 929,648 and 407,079 (message model, scopes rdcurr, flush, own and bad_go), 1,756,176 (pipeline) | `make model` |
 | Tests of the small size list at `HWD_SMALL` | pass | 84 of 84 | `HWD_TEST_LIST=dv/tests/small_tests.txt HWD_TEST_DEFINES=+define+HWD_SMALL bash dv/run_tests.sh build/small` |
-| `make test` wall time | 10 minutes | 928 s at five jobs on 8 cores beside a unit layout (top-level and unit suites in parallel, 198 test runs, with the line and cover point instrumentation) | `make test JOBS=5` |
+| `make test` wall time, 8 cores | 10 minutes | 597 s (top-level and unit suites in parallel, 198 test runs, with the line and cover point instrumentation) | `make test` through `.ci/run` |
 
 `make formal` runs sixteen checks. It proves, in prove mode with abc pdr, that
 the FIFO matches a reference queue (depths 3 and 4), that the round-robin
@@ -184,8 +184,8 @@ bounded, because neither k-induction nor abc pdr closes them: the bank
 queue's retry room (depth 12) and the port's per-ID order of R bursts and B
 responses (depth 12, two IDs, bursts of one or two beats). Each property is
 also a concurrent assertion in the RTL, on in every simulation. On this
-revision all sixteen passed, run side by side beside a layout, the longest
-in 26 s (the port's per-ID order). The tracker slice proof also covers
+revision all sixteen passed, run side by side, the longest in 26 s (the
+port's per-ID order). The tracker slice proof also covers
 chain heads held behind a RdCurr tracker without a way, and shows that no
 tracker of a line sends while such a RdCurr tracker of the line is live. One wrong line planted in a copy of each
 block made its check fail. The victim buffer proof found a fault that no
@@ -199,7 +199,7 @@ whose lines moved keep their text and are found by it. On this revision 28
 were killed, m015 was proved equivalent with eqy (it feeds only an
 assertion), m010 survived under its written waiver (the victim buffer's pull
 order, which the specification leaves free) and none survived otherwise, in
-1,017 s at five jobs beside a layout. Row m043, drawn in place of a row whose
+439 s at eight jobs. Row m043, drawn in place of a row whose
 line was rewritten, was killed by `coh_random` through a bank queue
 assertion. Since the fill hold, m039 (the fill queue's age count)
 survives `fill_stall_hits`, whose read halves now drain without the age
@@ -216,8 +216,8 @@ It runs in CI after `make test`. A failing test ends on the testbench's
 `$fatal`, and Verilator writes no coverage data on that path, so the report
 names each run that failed as a known issue, and the figures lack its data.
 On this revision, from the data of
-`make test` (135 passing top-level test runs; the 14 failing runs of the
-known issues wrote no data), it counted 614 of 614 line points (100%), 1,036
+`make test` in `.ci/run` (135 passing top-level test runs; the 14 failing
+runs of the known issues wrote no data), it counted 614 of 614 line points (100%), 1,036
 of 1,042 branch points (99.4%) and 143 of 143 cover points, in 4 s. The two commit line points are hit only by
 `cover_commit_reads`. No exclusion is taken.
 
